@@ -1,0 +1,265 @@
+Microarchitecture
+=================
+
+This chapter fixes the units of ``azd_core`` and the buses between them.
+Every unit runs on the core clock ``clk`` with the active-low asynchronous
+reset ``rst_n`` released through ``azd_reset_sync``. Signal names carry the
+prefix of the unit that drives them. Widths and codes come from
+``rtl/include/azd_defs.vh``, ``azd_link.vh`` and ``azd_regmap.vh``.
+
+A beat is 16 words of 64 bits. Word ``i`` of a beat is ``data[64*i+63:64*i]``
+and word 0 is first in stream order. Byte ``j`` of a word is bits
+``[8*j+7:8*j]``, so byte 0 of a packet is bit 0 of its first data word.
+The control-word mask of a beat has bit ``i`` set when word ``i`` is a
+control word.
+
+Unit map
+--------
+
+.. code-block:: text
+
+   s0/s1 axis -> tx_queue x2 -> tx_sched -> burst_pack -> retry_tx -> ctrl_stamp -> lane_map_tx -> lane_tx x16 -> phy
+                                   ^ fc_xon                  ^ far ack, requests   ^ calendar, ack
+   m0/m1 axis <- rx_reasm x2 <- rx_commit <- retry_rx <- rx_parse <- deskew <- lane_rx x16 <- phy
+                      |                                     |
+                      +-- occupancy --> fc <-- calendar ----+
+   link_mgr (bring-up, lane health, maps, epoch)      regs (apb, configuration, counters, interrupt)
+
+=================  ==========================================================
+Module             Contents
+=================  ==========================================================
+azd_lane_tx        metaframe generator, scrambler, CRC32, disparity, gearbox
+azd_lane_rx        gearbox with slip, block lock, metaframe lock,
+                   descrambler, CRC32 check, skip removal
+azd_lane_map_tx    beat to rows, 16-lane and 8-lane maps, transmit pacing
+azd_deskew         per-lane FIFOs, alignment on sync, maps, rows to beats
+azd_tx_queue       per-slice stream ingress and per-channel queues
+azd_tx_sched       deficit round robin, burst sizing, XOFF gating
+azd_burst_pack     beat packing, idle padding, control-word placeholders
+azd_retry_tx       numbering, replay buffer, link beats, replay
+azd_ctrl_stamp     calendar, acknowledge, sequence and CRC24 fields
+azd_crc24_beat     CRC24 engine shared by stamp and parser
+azd_rx_parse       decode, CRC24 check, error detection
+azd_retry_rx       sequence tracking, duplicate discard, retry requests
+azd_rx_commit      commit point, burst tracking, commit guard
+azd_rx_reasm       per-slice pool, burst lists, egress stream
+azd_fc             calendar send and receive, thresholds, XON state
+azd_link_mgr       bring-up, lane health, maps, reset epoch
+azd_regs           APB registers, counters, interrupt
+=================  ==========================================================
+
+Transmit pacing
+---------------
+
+Every ``azd_lane_tx`` instance runs the same metaframe and gearbox counters,
+so lane 0 stands for all of them. ``ltx_take_nxt`` is high in the cycle
+before one in which the lane samples a payload word from its input. In that
+following cycle ``azd_lane_map_tx`` drives the row and the lane takes it at
+the clock edge.
+
+``azd_lane_map_tx`` turns the take pattern into the beat enable ``map_tx_adv``,
+driven straight from a flop. It is high in exactly the cycles in which the
+map consumes the beat on its input: every row take in the 16-lane map, and
+every second row take in the 8-lane map. Every stage from the packer output
+to the map input holds its registers while ``map_tx_adv`` is low and shifts
+when it is high, so the pipeline has no valid bits and no bubbles. A beat is
+always present at each stage, since the packer fills idle beats.
+
+Transmit beat bus
+-----------------
+
+===================  =====  ==================================================
+Signal               Width  Meaning
+===================  =====  ==================================================
+pk_beat_data         1024   packer output beat; control words are
+                            placeholders with kind, SOP, EOP_Format and
+                            channel set and every other field zero
+pk_beat_ctrl         16     control-word mask
+pk_beat_empty        1      the beat is all idle control words with
+                            EOP_Format none and no burst is open at its end
+rt_pk_hold           1      from retry_tx, registered: the packer output is
+                            not consumed in this ``map_tx_adv`` cycle
+rt_beat_data         1024   beat after the replay multiplexer
+rt_beat_ctrl         16     control-word mask, from the replay buffer on a
+                            replayed beat
+rt_beat_link         1      link beat; its words are complete link control
+                            words except calendar and CRC24
+rt_beat_seq          8      sequence number of a numbered beat
+st_beat_data         1024   stamped beat, every control word complete
+st_beat_ctrl         16     control-word mask
+===================  =====  ==================================================
+
+The packer advances when ``map_tx_adv & ~rt_pk_hold``. ``azd_retry_tx`` and
+``azd_ctrl_stamp`` advance on ``map_tx_adv``. Before ``lm_link_up`` the
+retry transmitter sends link beats of type IDLE and holds the packer. In the
+C2C build ``azd_retry_tx`` is absent, the packer is never held, and the
+sequence and acknowledge fields are stamped as the link format gives for
+that build.
+
+``azd_ctrl_stamp`` fills the reset-calendar bit and calendar entries of every
+control word from ``fc_tx_cal``, walking a chunk counter 0 to 4 over the
+control words in stream order, fills the acknowledge field of burst and idle
+words from ``rr_ack_seq``, the sequence field of idle words from
+``rt_beat_seq``, and then the CRC24 of every control word.
+
+Lane transmit bus
+-----------------
+
+=====================  =====  ===============================================
+Signal                 Width  Meaning
+=====================  =====  ===============================================
+map_lane_word[i]       64     payload word for physical lane ``i``
+map_lane_ctrl[i]       1      the word is a control word
+ltx_take_nxt           1      lane 0 samples its payload input next cycle
+ltx_mf_start_nxt       1      the next payload word taken opens a metaframe
+phy_tx_data[i]         64     PHY word; bit 63 is first on the wire
+=====================  =====  ===============================================
+
+Lanes outside the active map carry idle control words whose calendar bits
+are zero and whose CRC24 is valid for the word alone. A receiver ignores
+them.
+
+Lane receive bus
+----------------
+
+====================  =====  ================================================
+Signal                Width  Meaning
+====================  =====  ================================================
+lrx_valid[i]          1      a word is presented on lane ``i``
+lrx_word[i]           64     descrambled, inversion removed
+lrx_ctrl[i]           1      framing bits were 10
+lrx_bad[i]            1      framing bits were 00 or 11
+lrx_sync[i]           1      the word is the sync word of a metaframe
+lrx_blk_lock[i]       1      block lock
+lrx_mf_lock[i]        1      metaframe lock
+lrx_scr_bad[i]        1      bad scrambler state
+lrx_diag_valid[i]     1      a diagnostic word passed CRC32
+lrx_diag_fields[i]    26     diagnostic word bits [57:32]
+lrx_ev_*[i]           1      one-cycle events for the counters
+====================  =====  ================================================
+
+Scrambler-state, skip and diagnostic words are not passed on. The sync word
+is passed with ``lrx_sync`` so that the deskew unit can align on it.
+
+Receive beat bus
+----------------
+
+The deskew unit presents ``dsk_valid``, ``dsk_data``, ``dsk_ctrl`` and
+``dsk_bad`` (per word, framing bits invalid). The parser turns these into the
+checked beat bus, which ``azd_retry_rx`` and ``azd_fc`` both watch.
+
+===================  =====  ==================================================
+Signal               Width  Meaning
+===================  =====  ==================================================
+pc_valid             1      a checked beat
+pc_data              1024   beat as received
+pc_ctrl              16     control-word mask
+pc_good              16     word is a burst, idle or link control word of a
+                            known form whose CRC24 passed
+pc_bad               16     word has bad framing bits, an unknown control
+                            form, or a failing CRC24
+pc_link              1      the beat holds a good link control word
+pc_link_type         4      link type of the first good link word
+pc_link_seq          8      its sequence field
+pc_link_id           8      its request id
+pc_seq_valid         1      the beat holds a good idle control word
+pc_seq               8      sequence field of the first one
+pc_ack_valid         1      the beat holds a good burst or idle word
+pc_ack               8      acknowledge field of the last one
+pc_ev_crc24          1      the beat holds a CRC24 failure
+pc_ev_framing        1      the beat holds bad framing bits
+pc_ev_unknown        1      the beat holds an unknown control form
+===================  =====  ==================================================
+
+``azd_retry_rx`` drops duplicate and unnumbered beats and forwards the rest
+to the commit stage.
+
+===================  =====  ==================================================
+Signal               Width  Meaning
+===================  =====  ==================================================
+rr_valid             1      accepted beat
+rr_data, rr_ctrl     -      as on the checked bus
+rr_good, rr_bad      16     as on the checked bus
+rr_seq               8      number of the beat
+rr_first             4      first word to process; earlier words were
+                            committed before a replay
+rr_resume            1      restore the burst state of the commit point
+                            before this beat
+rr_abort             1      the beat is not the expected one; roll back
+                            to the commit point without processing it
+===================  =====  ==================================================
+
+``azd_rx_commit`` reports its commit point back.
+
+===================  =====  ==================================================
+Signal               Width  Meaning
+===================  =====  ==================================================
+cm_commit_seq        8      beat of the first uncommitted word
+cm_commit_pos        4      its position
+cm_rollback          1      an error discarded everything after the commit
+                            point
+cm_guard             1      the rollback was the commit guard, not an error
+===================  =====  ==================================================
+
+The acknowledge sent to the far side is ``cm_commit_seq``: every beat below
+it is committed whole.
+
+Commit bus
+----------
+
+The commit stage emits a beat only when each of its words is decided, so the
+reassembly pools never see speculative data. A beat holds at most three
+segments: the burst that continues from the previous beat and up to two
+bursts opened by burst control words in the beat. Segments are listed in
+stream order.
+
+====================  =====  ================================================
+Signal                Width  Meaning
+====================  =====  ================================================
+cw_valid              1      committed beat
+cw_data               1024   beat, words at their link positions
+cw_seg_v[k]           1      segment ``k`` is present
+cw_seg_ch[k]          7      its channel
+cw_seg_lo[k]          4      position of its first word
+cw_seg_n[k]           5      number of words, 0 to 16
+cw_seg_first[k]       1      the segment opens a burst
+cw_seg_sop[k]         1      that burst opens a packet
+cw_seg_last[k]        1      the burst closes with this segment
+cw_seg_eop[k]         1      the packet ends with this segment
+cw_seg_bytes[k]       3      valid bytes of its last word, 0 meaning 8
+cw_seg_err[k]         1      the packet carries the error flag
+cw_abort              1      close every open packet with the error flag
+rs_room[s]            1      slice ``s`` can take one more beat
+====================  =====  ================================================
+
+A segment with ``cw_seg_n`` zero carries only the closing of a burst.
+
+Flow control signals
+--------------------
+
+==================  =====  ==================================================
+Signal              Width  Meaning
+==================  =====  ==================================================
+fc_xon              67     per channel, the scheduler may start a burst
+fc_tx_cal           80     calendar entries to advertise, 1 for XON
+rs_pool_used[s]     10     rows held in slice ``s``
+rs_ch_words[s]      384    words held per channel of slice ``s``, 12 bits each
+==================  =====  ==================================================
+
+Link manager signals
+--------------------
+
+==================  =====  ==================================================
+Signal              Width  Meaning
+==================  =====  ==================================================
+lm_link_up          1      both directions aligned and in data state
+lm_tx_map8          1      the transmitter uses the 8-lane map
+lm_tx_lanes         16     lanes of that map
+lm_rx_map8          1      the receiver uses the 8-lane map
+lm_rx_lanes         16     lanes of that map
+lm_dsk_en           1      the deskew unit may align
+lm_diag_fields      26     fields for the diagnostic word
+lm_retry_freeze     1      freeze retry attempts and timeouts
+lm_peer_reset       1      one-cycle pulse on a new peer epoch
+rt_retrain_req      1      eight retry attempts without progress
+==================  =====  ==================================================
