@@ -263,3 +263,35 @@ lm_retry_freeze     1      freeze retry attempts and timeouts
 lm_peer_reset       1      one-cycle pulse on a new peer epoch
 rt_retrain_req      1      eight retry attempts without progress
 ==================  =====  ==================================================
+
+Configuration and status signals
+--------------------------------
+
+``azd_regs`` drives the configuration from its registers. Burst sizes are in
+8-byte words and quanta in bytes.
+
+=====================  =====  ===============================================
+Signal                 Width  Register field
+=====================  =====  ===============================================
+reg_link_en            1      CTRL.LINK_EN
+reg_retrain            1      one-cycle pulse on a write of CTRL.RETRAIN
+reg_burst_min_en       1      CTRL.BURST_MIN_EN
+reg_burst_max          6      BURST.MAX
+reg_burst_short        6      BURST.SHORT
+reg_burst_min          6      BURST.MIN
+reg_mf_len             14     METAFRAME.LENGTH
+reg_unack_limit        8      RETRY.UNACK_LIMIT
+reg_retry_timeout      16     RETRY_TIMEOUT
+reg_ack_timeout        16     ACK_TIMEOUT
+reg_pool_xoff          10     POOL_THRESH.XOFF, rows
+reg_pool_xon           10     POOL_THRESH.XON, rows
+reg_share_limit        12     SHARE_LIMIT, words per channel
+reg_proto_xoff         12     PROTO_THRESH.XOFF, words
+reg_proto_xon          12     PROTO_THRESH.XON, words
+reg_cal_timeout        16     CAL_TIMEOUT, cycles without a good round
+reg_quantum            804    QUANTUM table, 12 bits per channel
+=====================  =====  ===============================================
+
+Counter events arrive on ``cnt_ev``, one bit per counter in the order of
+``azd_regmap.vh``, each a one-cycle pulse. Interrupt events arrive on
+``int_ev`` in the order of the interrupt sources.
