@@ -74,3 +74,47 @@ localparam integer AZD_INT_PEER_RESET = 4;
 localparam integer AZD_INT_LINK_FAIL = 5;
 localparam integer AZD_INT_COUNTER = 6;
 localparam integer AZD_INT_SOURCES = 7;
+
+// build fields
+localparam integer AZD_BUILD_C2C_BIT = 0;
+localparam integer AZD_BUILD_LANES_LO = 8;
+
+// threshold fields
+localparam integer AZD_POOL_XOFF_LO = 0;
+localparam integer AZD_POOL_XON_LO = 16;
+localparam integer AZD_PROTO_XOFF_LO = 0;
+localparam integer AZD_PROTO_XON_LO = 16;
+
+// reset values per build
+localparam integer AZD_POOL_XOFF_D2D = 194;
+localparam integer AZD_POOL_XON_D2D = 128;
+localparam integer AZD_POOL_XOFF_C2C = 314;
+localparam integer AZD_POOL_XON_C2C = 256;
+localparam integer AZD_PROTO_XOFF_D2D = 3104;
+localparam integer AZD_PROTO_XON_D2D = 2560;
+localparam integer AZD_CAL_TIMEOUT_D2D = 64;
+localparam integer AZD_CAL_TIMEOUT_C2C = 288;
+localparam integer AZD_RETRY_TIMEOUT_DEFAULT = 512;
+localparam integer AZD_ACK_TIMEOUT_DEFAULT = 1024;
+localparam integer AZD_SHARE_LIMIT_DEFAULT = 1024;
+localparam integer AZD_QUANTUM_DEFAULT = 256;
+
+// link status fields
+localparam integer AZD_LS_STATE_LO = 0;
+localparam integer AZD_LS_PEER_STATE_LO = 2;
+localparam integer AZD_LS_TX_MAP8 = 4;
+localparam integer AZD_LS_RX_MAP8 = 5;
+localparam integer AZD_LS_LINK_FAIL = 6;
+localparam integer AZD_LS_EPOCH_LO = 8;
+localparam integer AZD_LS_PEER_EPOCH_LO = 12;
+localparam integer AZD_LS_ATTEMPTS_LO = 16;
+
+// lane status and lock fields
+localparam integer AZD_LANE_HEALTH_LO = 0;
+localparam integer AZD_LANE_PEER_HEALTH_LO = 16;
+localparam integer AZD_LANE_BLOCK_LO = 0;
+localparam integer AZD_LANE_MF_LO = 16;
+
+// pool status fields
+localparam integer AZD_POOL0_LO = 0;
+localparam integer AZD_POOL1_LO = 16;

@@ -1,0 +1,156 @@
+Design review
+=============
+
+The plan was reviewed before design work by working concrete cases through
+it: operations that meet on the same state, full queues, errors and resets
+in mid-operation, and its budgets. Every fault below was shown with a
+failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
+first review and rows C1 to C6 from a second review of the fixed plan.
+Every covering test named below is not yet written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 12 30 13
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Every channel sends 1518-byte packets, so each has a partial packet
+       open. With egress waiting for whole packets, the pool reached XOFF
+       with no packet complete and never drained.
+     - deadlock
+     - Egress forwards every committed burst at once, interleaved by TDEST,
+       and rows are released per burst.
+     - top_rate_1518, top_rate_uniform
+   * - R2
+     - A replayed payload word has bit 63 set. Without a record of which
+       words were control words, the stamp stage overwrote it with fresh
+       fields and a valid CRC24.
+     - silent corruption
+     - The replay buffer stores each beat's control-word mask.
+     - top_replay_payload
+   * - R3
+     - 64-byte packets on one slice only. One ingress port takes one packet
+       per cycle, which is 59% of the link.
+     - target scope
+     - None in structure. The rate targets assume both slices, and the
+       one-slice figure is reported.
+     - top_rate_one_slice
+   * - R4
+     - Acknowledges are lost on the reverse path alone. The acknowledge
+       timeout replays from the oldest beat, and the receiver committed about
+       130 beats a second time.
+     - duplication
+     - REPLAY_START carries its first sequence number, and the receiver
+       discards whole beats it already holds.
+     - Murphi model, top_reverse_errors
+   * - R5
+     - A reverse lane dies while a sink is stalled. No calendar arrives, and
+       the transmitter kept its last XON states and filled the pool. The same
+       happens in C2C when the far FC domain is reset.
+     - overflow
+     - Calendar age rule: every flow-controlled channel is XOFF after
+       CAL_TIMEOUT without a good round or while the own receiver is not
+       aligned.
+     - top_reverse_stuck_stall, top_c2c_reset_domains
+   * - R6
+     - A pool sits just below its threshold when an error stops commits. The
+       transmitter keeps sending, and after the replay about 200 beats
+       commit on top.
+     - overflow
+     - The unacknowledged beats are limited and counted in the headroom. The
+       commit guard refuses a beat that does not fit and asks for a replay.
+     - top_threshold_errors
+   * - R7
+     - Eight failed attempts force a retrain on one side. The other side took
+       it for a reset, flushed its replay buffer and failed AXI requests that
+       had completed.
+     - loss, wrong data
+     - Only a changed reset epoch is a peer reset, and both sides exchange
+       their next expected numbers after every bring-up.
+     - top_eight_failures, top_reset_side
+   * - R8
+     - C2C, a bit error in the second burst word of a packet interleaved with
+       another channel. 192 bytes of an unknown channel were dropped, and the
+       packet left short without the error flag.
+     - undetected corruption
+     - A C2C error closes every open packet with the flag, and bursts that
+       do not fit the open or closed state start or close flagged packets.
+     - top_c2c_errors
+   * - R9
+     - C2C with a stalled sink. At one out-of-band bit per clock the loop was
+       longer than the pool.
+     - overflow
+     - Two bits per FC_CLK period, and C2C thresholds from their own loop.
+     - top_c2c_sink_stall
+   * - R10
+     - Two BurstMax visits are read in one cycle, and a doorbell arriving a
+       cycle later waited behind both and the read pipeline.
+     - target missed
+     - The doorbell bypasses the read pipeline and goes at the packer's next
+       burst boundary.
+     - top_msg_latency
+   * - R11
+     - A lane sticks. Every beat fails until the map changes, eight attempts
+       ran out within half a metaframe, and a full retrain overtook the
+       degrade.
+     - target missed, AXI loss
+     - The attempt count and both timeouts freeze while a lane is unhealthy
+       or a map change is pending. Healthy lanes are never relocked by a
+       degrade.
+     - top_lane_stuck, top_lane_stuck_replay
+   * - R12
+     - One bit error turns an idle word's type bits into the skip code. The
+       receiver dropped it and the lane slipped a word.
+     - minor, retrain
+     - A skip is removed only on a full 64-bit match.
+     - lane_rx bench, top_error_soak
+   * - C1
+     - A link beat sits between a burst's data and the word that closes it.
+       With the commit point after any good control word, the data was
+       committed before its EOP_Format was known.
+     - wrong data
+     - Data commits only at the next good burst or idle word. Link words
+       never move the commit point.
+     - top_commit_link_word
+   * - C2
+     - C2C, a burst word with SOP fails CRC24 and its whole packet follows.
+       The rules of R8 cannot name its channel, and the packet vanished with
+       no flag.
+     - undetected loss
+     - Burst and idle words repeat the channel of the burst they close in
+       the acknowledge field, and that data is delivered flagged.
+     - top_c2c_channel_repeat
+   * - C3
+     - A side is reset and comes back with the same epoch it sent before,
+       since it cannot remember it. The far side saw no change and kept the
+       old sequence numbers.
+     - loss, duplication
+     - Each side echoes the far side's epoch, and a reset side adopts the
+       echo plus one.
+     - link_mgr bench, top_reset_side
+   * - C4
+     - After a peer reset the surviving completer still held requests of the
+       old epoch, issued them and sent their responses to the new peer.
+     - wrong data
+     - Requests carry the far side's epoch. On a new epoch the unissued ones
+       are dropped, and the issued ones finish with their responses
+       discarded.
+     - top_peer_reset_axi
+   * - C5
+     - The headroom was the larger of the loop and the unacknowledged limit.
+       After a replay commits the whole window, the XOFF it raises still
+       takes a loop to act, and the beats past the gate arrive too.
+     - overflow
+     - The headroom is the sum of the three terms, 318 rows per D2D pool.
+     - top_threshold_errors
+   * - C6
+     - Packets of 64, 8 and 8 bytes with BurstShort 64 close three bursts in
+       one beat, and the commit bus carried two.
+     - loss
+     - The commit bus carries three segments, and reassembly appends three
+       bursts per beat and slice.
+     - top_three_commits

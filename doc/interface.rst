@@ -1,0 +1,601 @@
+Interface
+=========
+
+The block is delivered as two top modules built from one core.
+``azd_d2d_top`` drives 16 lanes and carries the 64 packet channels, the AXI4
+tunnel and the doorbell. ``azd_c2c_top`` drives 8 lanes, carries the packet
+channels only and exchanges flow control on three out-of-band pins in each
+direction. Every port not listed for a build is absent from it.
+
+Widths come from ``rtl/include/azd_defs.vh``. Bit ``i`` of a vector indexed by
+lane is physical lane ``i``. Byte ``k`` of a data bus is bits ``[8k+7:8k]``.
+
+Clocks and resets
+-----------------
+
+=============  =====  ==========================================================
+Port           Build  Meaning
+=============  =====  ==========================================================
+clk            both   core clock at 360 MHz, which samples and drives
+                      every port not named below on its rising edge
+rst_n          both   core reset, active low, asserted asynchronously
+fc_clk         C2C    out-of-band transmit clock, 90 MHz
+fc_rst_n       C2C    reset of the ``fc_clk`` domain
+fc_rx_clk      C2C    out-of-band clock received from the far side
+fc_rx_rst_n    C2C    reset of the ``fc_rx_clk`` domain
+=============  =====  ==========================================================
+
+Each reset input is asserted asynchronously and released through a two-stage
+synchronizer on its own clock. The internal reset of a domain therefore ends
+at the second rising edge of its clock after the reset input rises, and the
+next cycle is the first cycle after reset. The clocks are asynchronous to
+each other, and the three resets may be asserted in any combination and
+order. What a reset of one domain alone does to the link is given in
+:doc:`operation`.
+
+While the logic behind a port is in reset the port accepts nothing. Every
+ready and valid output of the block is low, ``chan_space`` vectors are all
+zero, and an APB access completes with an error and has no effect. A
+transfer held valid across the end of reset is accepted once, when the ready
+output rises.
+
+Lanes
+-----
+
+=============  ==========  =====  ==============================================
+Port           Width       Dir    Meaning
+=============  ==========  =====  ==============================================
+phy_tx_data    64 x lanes  out    one 64-bit word per lane per cycle, bit 63 of
+                                  each word first on the wire
+phy_rx_data    64 x lanes  in     received word per lane per cycle, same order
+phy_rx_lock    lanes       in     the PHY holds lock on that lane
+=============  ==========  =====  ==============================================
+
+``lanes`` is 16 in D2D and 8 in C2C. Lane ``i`` occupies bits
+``[64i+63:64i]``. During core reset ``phy_tx_data`` is all zero. The lane
+format on these ports is given in :doc:`link_format`.
+
+Packet ingress
+--------------
+
+Two AXI4-Stream slaves take packets. Port ``s`` (``s0`` or ``s1``) serves the
+channels of slice ``s``, and the channel of a transfer on port ``s`` is
+``2 * TDEST + s``.
+
+===================  ====  ===  ===========  ===================================
+Port                 Bits  Dir  In reset     Meaning
+===================  ====  ===  ===========  ===================================
+s<s>_axis_tvalid     1     in   ignored      transfer valid
+s<s>_axis_tready     1     out  0            transfer accepted
+s<s>_axis_tdata      1024  in   ignored      data, byte ``k`` in bits
+                                             ``[8k+7:8k]``
+s<s>_axis_tkeep      128   in   ignored      valid bytes, contiguous from byte 0
+s<s>_axis_tlast      1     in   ignored      last transfer of the packet
+s<s>_axis_tdest      5     in   ignored      channel within the slice
+s<s>_chan_space      32    out  0            bit ``i`` is 1 when channel
+                                             ``2i + s`` can take one full
+                                             transfer
+===================  ====  ===  ===========  ===================================
+
+A packet is a sequence of transfers with the same TDEST ending with TLAST.
+Transfers of different channels may interleave on a port at any transfer
+boundary, and each channel keeps its own order. The rules for TKEEP are:
+
+* TKEEP is contiguous from byte 0 in every transfer.
+* A transfer without TLAST carries a whole number of words, so 8 to 128
+  bytes in steps of 8. A short non-final transfer is legal.
+* The final transfer carries 1 to 128 bytes.
+* A packet carries at least one byte. There is no maximum length.
+
+A transfer that breaks these rules is a protocol error of the source. The
+bound checker flags it, and what the link then delivers on that channel is
+not specified.
+
+``s<s>_chan_space`` is driven from flops. A bit in cycle ``t + 1`` accounts
+for every transfer accepted up to cycle ``t``, so a source that sends to a
+channel only while its bit is 1 is never refused. TREADY equals the
+``chan_space`` bit of the channel named by TDEST in the same cycle, so it is
+combinational from TDEST. Every other output is driven from a flop or is
+constant. A
+source may still offer a transfer to a channel whose bit is 0, and it waits
+until the bit rises. Each channel's queue holds 128 words (8 rows of 16
+words), which covers the refill loop of :doc:`flow_control`.
+
+The two ports write separate queues. Transfers accepted on both ports in the
+same cycle never interact, and the scheduler may send either first.
+
+Packet egress
+-------------
+
+Two AXI4-Stream masters deliver packets. Port ``m<s>`` carries slice ``s``
+with the same channel numbering as ingress.
+
+===================  ====  ===  ===========  ===================================
+Port                 Bits  Dir  In reset     Meaning
+===================  ====  ===  ===========  ===================================
+m<s>_axis_tvalid     1     out  0            transfer valid
+m<s>_axis_tready     1     in   ignored      sink accepts the transfer
+m<s>_axis_tdata      1024  out  0            data, rotated to byte 0
+m<s>_axis_tkeep      128   out  0            valid bytes, contiguous from byte 0
+m<s>_axis_tlast      1     out  0            last transfer of the packet
+m<s>_axis_tdest      5     out  0            channel within the slice
+m<s>_axis_tuser      1     out  0            error flag, meaningful with TLAST
+m<s>_chan_ready      32    in   ignored      bit ``i`` is 1 when the sink can
+                                             take channel ``2i + s``
+===================  ====  ===  ===========  ===================================
+
+Egress forwards each burst as soon as it is committed, so packets of
+different channels interleave by TDEST at burst boundaries. A sink must
+reassemble per TDEST. The transfers of a burst are formed as follows:
+
+* A burst of ``n`` words leaves as ``ceil(n / 16)`` transfers. Every transfer
+  but the last of the burst carries 16 words.
+* The last transfer of a burst carries the remaining words. If the burst
+  closes its packet, its last word holds the packet's final 1 to 8 bytes and
+  TLAST is set.
+* A burst that does not close its packet can end in a short transfer without
+  TLAST. Its missing bytes are null bytes with TKEEP low.
+* A packet that is closed with the error flag after its last data has left
+  ends with a transfer whose TKEEP is all zero, with TLAST and TUSER set.
+* TUSER is 1 on the last transfer of a packet that carries the error flag and
+  0 on every other transfer.
+
+The arbiter of each port starts a burst only for a channel whose
+``chan_ready`` bit is 1 and that holds a committed burst. Among such channels
+it serves round robin, and the order between channels is not specified. Once
+a burst has started it completes whatever ``chan_ready`` does, and only TREADY
+stalls it. A ``chan_ready`` bit that falls in the middle of a burst therefore
+takes effect at the next burst of that channel. Data of a channel whose bit
+stays low remains in the reassembly pool and is limited by the flow control
+of :doc:`flow_control`. TVALID and the transfer do not change while TVALID is
+high and TREADY is low.
+
+With the error flag set the packet differs, or may differ, from what was
+sent. In D2D this happens only around a peer reset. In C2C it is the normal
+report of a receive error. The cases are listed in :doc:`operation`.
+
+AXI4 tunnel
+-----------
+
+The D2D build carries AXI4 between the dies. Local masters use the slave
+port ``s_axi`` (the requester half), and the far side's requests leave on
+the master port ``m_axi`` (the completer half). Both ports have 6-bit IDs,
+48-bit addresses and 512-bit data and support every AXI4 burst type and size
+with AXI4 lengths up to 256 beats. ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and
+``AxQOS`` are carried to the far side unchanged. Exclusive access is passed
+through and its EXOKAY response returns unchanged. ``AxREGION`` and the user
+signals are not provided.
+
+Requester port
+~~~~~~~~~~~~~~
+
+================  ====  ===  ========  =========================================
+Port              Bits  Dir  In reset  Meaning
+================  ====  ===  ========  =========================================
+s_axi_awvalid     1     in   ignored   write address valid
+s_axi_awready     1     out  0         write address accepted
+s_axi_awid        6     in   ignored   write ID
+s_axi_awaddr      48    in   ignored   write address
+s_axi_awlen       8     in   ignored   beats minus one
+s_axi_awsize      3     in   ignored   bytes per beat, log2
+s_axi_awburst     2     in   ignored   burst type
+s_axi_awlock      1     in   ignored   exclusive access
+s_axi_awcache     4     in   ignored   memory type
+s_axi_awprot      3     in   ignored   protection
+s_axi_awqos       4     in   ignored   quality of service
+s_axi_wvalid      1     in   ignored   write data valid
+s_axi_wready      1     out  0         write data accepted
+s_axi_wdata       512   in   ignored   write data
+s_axi_wstrb       64    in   ignored   byte strobes
+s_axi_wlast       1     in   ignored   last write beat
+s_axi_bvalid      1     out  0         write response valid
+s_axi_bready      1     in   ignored   write response accepted
+s_axi_bid         6     out  0         write response ID
+s_axi_bresp       2     out  0         write response
+s_axi_arvalid     1     in   ignored   read address valid
+s_axi_arready     1     out  0         read address accepted
+s_axi_arid        6     in   ignored   read ID
+s_axi_araddr      48    in   ignored   read address
+s_axi_arlen       8     in   ignored   beats minus one
+s_axi_arsize      3     in   ignored   bytes per beat, log2
+s_axi_arburst     2     in   ignored   burst type
+s_axi_arlock      1     in   ignored   exclusive access
+s_axi_arcache     4     in   ignored   memory type
+s_axi_arprot      3     in   ignored   protection
+s_axi_arqos       4     in   ignored   quality of service
+s_axi_rvalid      1     out  0         read data valid
+s_axi_rready      1     in   ignored   read data accepted
+s_axi_rid         6     out  0         read ID
+s_axi_rdata       512   out  0         read data
+s_axi_rresp       2     out  0         read response
+s_axi_rlast       1     out  0         last read beat
+================  ====  ===  ========  =========================================
+
+The requester accepts a request only when both of these hold:
+
+* fewer than 32 transactions, reads and writes together, are outstanding;
+* room for every response word of the transaction is free in its response
+  buffer, and it reserves that room in the cycle the request is accepted.
+
+Otherwise AWREADY or ARREADY stays low. The reservation is what keeps the
+response channel free of flow control, so responses keep flowing when every
+packet channel is at XOFF. Its size per transaction is given in
+:doc:`link_format`. A transaction stays outstanding until its last response
+beat has been accepted on ``s_axi``. WREADY stays low until the write address
+of that data has been accepted, which AXI4 allows. When a write address and
+a read address are offered in the same cycle the requester takes them in
+either order. AXI4 gives no order between reads and writes, and none is
+promised.
+
+Responses with the same ID return in request order, separately for reads
+and writes, as AXI4 requires. The tunnel keeps requests in order on one
+channel, the completer issues them in that order, and responses return in
+the order the completer's AXI master receives them. Responses with different
+IDs can return in any order.
+
+A transaction ends with SLVERR in these cases:
+
+* The far side is reset while the transaction is outstanding. Every
+  outstanding transaction ends with SLVERR, whether or not the far side had
+  issued it.
+* The link is down with no retrain possible (fewer than eight healthy lanes,
+  reported by the LINK_FAIL interrupt). Every outstanding transaction ends
+  with SLVERR, and every new one is answered with SLVERR without being sent
+  until the link is up again.
+
+A write ended with SLVERR still takes all its write data beats before the
+response. A read ended with SLVERR returns ``ARLEN + 1`` beats with RRESP
+SLVERR and RDATA zero. A read whose first beats have already been returned
+completes its remaining beats with SLVERR. While the link is down for a retrain or a degrade,
+requests are accepted up to the limits above and wait, and none is lost.
+
+Completer port
+~~~~~~~~~~~~~~
+
+The completer port carries the signals of the requester port with the
+opposite direction. All its outputs, BREADY and RREADY included, are 0 in
+reset.
+
+================  ====  ===  ========  =========================================
+Port              Bits  Dir  In reset  Meaning
+================  ====  ===  ========  =========================================
+m_axi_awvalid     1     out  0         write address valid
+m_axi_awready     1     in   ignored   write address accepted
+m_axi_awid        6     out  0         write ID of the far requester
+m_axi_awaddr      48    out  0         write address
+m_axi_awlen       8     out  0         beats minus one
+m_axi_awsize      3     out  0         bytes per beat, log2
+m_axi_awburst     2     out  0         burst type
+m_axi_awlock      1     out  0         exclusive access
+m_axi_awcache     4     out  0         memory type
+m_axi_awprot      3     out  0         protection
+m_axi_awqos       4     out  0         quality of service
+m_axi_wvalid      1     out  0         write data valid
+m_axi_wready      1     in   ignored   write data accepted
+m_axi_wdata       512   out  0         write data
+m_axi_wstrb       64    out  0         byte strobes
+m_axi_wlast       1     out  0         last write beat
+m_axi_bvalid      1     in   ignored   write response valid
+m_axi_bready      1     out  0         write response accepted
+m_axi_bid         6     in   ignored   write response ID
+m_axi_bresp       2     in   ignored   write response
+m_axi_arvalid     1     out  0         read address valid
+m_axi_arready     1     in   ignored   read address accepted
+m_axi_arid        6     out  0         read ID of the far requester
+m_axi_araddr      48    out  0         read address
+m_axi_arlen       8     out  0         beats minus one
+m_axi_arsize      3     out  0         bytes per beat, log2
+m_axi_arburst     2     out  0         burst type
+m_axi_arlock      1     out  0         exclusive access
+m_axi_arcache     4     out  0         memory type
+m_axi_arprot      3     out  0         protection
+m_axi_arqos       4     out  0         quality of service
+m_axi_rvalid      1     in   ignored   read data valid
+m_axi_rready      1     out  0         read data accepted
+m_axi_rid         6     in   ignored   read ID
+m_axi_rdata       512   in   ignored   read data
+m_axi_rresp       2     in   ignored   read response
+m_axi_rlast       1     in   ignored   last read beat
+================  ====  ===  ========  =========================================
+
+The completer issues requests in the order they arrive on the link, with the
+far requester's ID. It has at most 32 transactions outstanding, which is
+never more than the far requester allows. Write data follows its address in
+order. BREADY and RREADY are high while the response transmit queue has
+room.
+
+The completer tags every request with the far side's reset epoch. When the
+far side is reset, the completer drops the requests of the old epoch that it
+has not issued. Requests already issued are finished on ``m_axi`` and their
+responses are discarded. A write whose data had not all arrived is finished
+with the missing beats sent with WSTRB all zero, so no byte is written that
+was not sent.
+
+Doorbell
+--------
+
+================  ====  ===  ========  =========================================
+Port              Bits  Dir  In reset  Meaning
+================  ====  ===  ========  =========================================
+db_tx_valid       1     in   ignored   message to send
+db_tx_ready       1     out  0         message accepted
+db_tx_data        64    in   ignored   message
+db_rx_valid       1     out  0         message received
+db_rx_ready       1     in   ignored   message taken
+db_rx_data        64    out  0         message
+================  ====  ===  ========  =========================================
+
+Each message accepted on ``db_tx`` is delivered once on the far side's
+``db_rx``, in the order accepted. ``db_tx_ready`` is high while the doorbell
+register is empty. A message bypasses the packet queues and is placed at the
+packer's next burst boundary, ahead of bursts already read, at most one
+message per beat. While channel 66 is at XON, a message therefore waits only
+for the rest of the burst being sent, within the budget of :doc:`pipeline`.
+Messages in flight when the far side is reset are lost, and the PEER_RESET
+interrupt reports the event.
+
+Out-of-band flow control
+------------------------
+
+The C2C build sends its receive flow-control state on three pins and
+receives the far side's on three more.
+
+============  ====  ===  ===========  ==========================================
+Port          Bits  Dir  In reset     Meaning
+============  ====  ===  ===========  ==========================================
+fc_tx_clk     1     out  toggles      FC_CLK, forwarded from ``fc_clk``
+fc_tx_data    1     out  0            FC_DATA, two calendar bits per period
+fc_tx_sync    1     out  0            FC_SYNC, marks the period of entry 0
+fc_rx_clk     1     in   not reset    FC_CLK from the far side
+fc_rx_data    1     in   ignored      FC_DATA from the far side
+fc_rx_sync    1     in   ignored      FC_SYNC from the far side
+============  ====  ===  ===========  ==========================================
+
+FC_CLK is ``fc_clk`` forwarded through the clock wrapper and toggles whenever
+``fc_clk`` runs, also in reset. FC_DATA and FC_SYNC change after each edge of
+FC_CLK and are sampled by the receiver on the following edge, so each bit is
+valid for half a period around the sampling edge. The bit launched after a
+rising edge is the even entry of a pair and the bit launched after the
+following falling edge is the odd entry.
+
+A round is 34 periods. Period ``k`` for ``k`` from 0 to 31 carries entries
+``2k`` and ``2k + 1``, entry ``c`` being the XON state of channel ``c``
+(1 for XON). Periods 32 and 33 carry the CRC4 bits 3, 2, 1 and 0 in that
+order. FC_SYNC is 1 in both halves of period 0 and 0 in every other period.
+Rounds follow each other without gaps. The CRC4 is defined in
+:doc:`link_format`.
+
+Registers
+---------
+
+The registers are reached through an APB slave on the core clock.
+
+============  ====  ===  ===========  ==========================================
+Port          Bits  Dir  In reset     Meaning
+============  ====  ===  ===========  ==========================================
+psel          1     in   ignored      slave selected
+penable       1     in   ignored      access phase
+pwrite        1     in   ignored      write
+paddr         12    in   ignored      byte address
+pwdata        32    in   ignored      write data
+prdata        32    out  0            read data
+pready        1     out  1            always 1, no wait states
+pslverr       1     out  0            error response
+irq           1     out  0            interrupt, level, active high
+============  ====  ===  ===========  ==========================================
+
+Every access completes in its first access-phase cycle. PSLVERR is 1 for an
+access to an address not in the map, for an address with ``paddr[1:0]``
+nonzero, and for any access whose access phase falls while the core is in
+reset. Such an access has no effect and reads 0. A write to a read-only
+register is ignored without an error, except that a write to a counter
+clears it. An access in the first cycle after reset is served normally and
+sees the reset values.
+
+The register offsets and field positions are those of
+``rtl/include/azd_regmap.vh``. Reset values that differ between builds are
+given as D2D / C2C. Fields not listed read 0 and ignore writes. RO registers
+are read only, RW registers read back what was written, W1C bits are cleared
+by writing 1, and RC counters are cleared by a write of any value.
+
+============  ==================  ====  ==================================
+Offset        Register            Type  Contents
+============  ==================  ====  ==================================
+0x000         ID                  RO    0x415A4432
+0x004         BUILD               RO    build and lane count
+0x008         CTRL                RW    link enable, retrain, BurstMin enable
+0x00C         BURST               RW    BurstMax, BurstShort, BurstMin
+0x010         METAFRAME           RW    metaframe length
+0x014         RETRY               RW    unacknowledged limit
+0x018         RETRY_TIMEOUT       RW    retry request timeout
+0x01C         ACK_TIMEOUT         RW    acknowledge timeout
+0x020         POOL_THRESH         RW    pool XOFF and XON thresholds
+0x024         SHARE_LIMIT         RW    per-channel share limit
+0x028         PROTO_THRESH        RW    AXI request buffer thresholds
+0x02C         CAL_TIMEOUT         RW    calendar age limit
+0x040         LINK_STATUS         RO    link state, maps, epochs
+0x044         LANE_STATUS         RO    lane health, both directions
+0x048         LANE_LOCK           RO    block and metaframe lock
+0x04C         POOL_STATUS         RO    rows held per pool
+0x050         XON_STATUS0         RO    transmit XON, channels 0 to 31
+0x054         XON_STATUS1         RO    transmit XON, channels 32 to 63
+0x058         XON_STATUS2         RO    transmit XON, channels 64 to 66
+0x060         INT_STATUS          W1C   interrupt status
+0x064         INT_ENABLE          RW    interrupt enable
+0x100-0x154   counters            RC    22 event counters
+0x400-0x508   QUANTUM[0..66]      RW    deficit round robin quanta
+============  ==================  ====  ==================================
+
+Configuration fields
+~~~~~~~~~~~~~~~~~~~~
+
+==================  =======  ===========  ======================================
+Field               Bits     Reset        Meaning
+==================  =======  ===========  ======================================
+BUILD.C2C           0        0 / 1        1 in the C2C build
+BUILD.LANES         12:8     16 / 8       lanes of the build
+CTRL.LINK_EN        0        1            1 brings the link up, 0 holds it down
+CTRL.RETRAIN        1        0            a write of 1 starts a retrain, reads 0
+CTRL.BURST_MIN_EN   2        1            use the BurstMin sizing rule
+BURST.MAX           5:0      32           BurstMax in words: 8, 16, 24 or 32
+BURST.SHORT         13:8     8            BurstShort in words, 8 to BURST.MAX
+BURST.MIN           21:16    8            BurstMin in words, a multiple of 4,
+                                          BURST.SHORT to BURST.MAX / 2
+METAFRAME.LENGTH    13:0     2048         blocks per metaframe, even, 64 to
+                                          8192
+RETRY.UNACK_LIMIT   7:0      160          unacknowledged beats, 1 to 255
+RETRY_TIMEOUT       15:0     512          cycles before a retry request is
+                                          repeated
+ACK_TIMEOUT         15:0     1024         cycles without acknowledge progress
+                                          before a replay from the oldest beat
+POOL_THRESH.XOFF    9:0      194 / 314    rows held at which a slice goes XOFF
+POOL_THRESH.XON     25:16    128 / 256    rows held below which it returns XON
+SHARE_LIMIT         11:0     1024         words one channel may hold
+PROTO_THRESH.XOFF   11:0     3104 / 0     AXI request buffer XOFF, words
+PROTO_THRESH.XON    27:16    2560 / 0     AXI request buffer XON, words
+CAL_TIMEOUT         15:0     64 / 288     cycles without a good calendar round
+                                          before forced XOFF
+QUANTUM[c]          11:0     256          quantum of channel ``c`` in bytes,
+                                          1 to 4095
+==================  =======  ===========  ======================================
+
+QUANTUM[c] is at ``0x400 + 4c`` for channels 0 to 66. In C2C the RETRY,
+RETRY_TIMEOUT, ACK_TIMEOUT and PROTO_THRESH registers hold their values and
+have no effect. Values outside the ranges above are reserved. The derivation
+of every threshold and its reset value is in :doc:`flow_control`.
+
+Writes to configuration take effect as follows:
+
+* BURST, CTRL.BURST_MIN_EN and QUANTUM apply from the next burst boundary of
+  each channel. A burst already sized keeps the values it was sized with.
+* Thresholds, SHARE_LIMIT and timeouts apply from the cycle after the write.
+* METAFRAME.LENGTH and RETRY.UNACK_LIMIT read back what was written at once,
+  but the link uses the values they held when CTRL.LINK_EN was last 0 or
+  when reset ended. Both sides must use the same metaframe length.
+* A write of 1 to CTRL.RETRAIN starts a retrain when CTRL.LINK_EN is 1 and
+  is ignored otherwise.
+* Clearing CTRL.LINK_EN takes the link down as a retrain does, keeping the
+  epoch, sequence numbers and replay buffer. Setting it brings the link up.
+
+Status fields
+~~~~~~~~~~~~~
+
+=========================  =====  ==============================================
+Field                      Bits   Meaning
+=========================  =====  ==============================================
+LINK_STATUS.STATE          1:0    own link state: 0 down, 1 aligned, 2 up,
+                                  3 retrain
+LINK_STATUS.PEER_STATE     3:2    link state in the far side's diagnostic words
+LINK_STATUS.TX_MAP8        4      the transmitter uses the 8-lane map
+LINK_STATUS.RX_MAP8        5      the receiver uses the 8-lane map
+LINK_STATUS.LINK_FAIL      6      the link is down and cannot retrain
+LINK_STATUS.EPOCH          10:8   own reset epoch
+LINK_STATUS.PEER_EPOCH     14:12  last epoch seen from the far side
+LINK_STATUS.ATTEMPTS       19:16  consecutive retry attempts without progress
+LANE_STATUS.HEALTH         15:0   own receive lanes healthy
+LANE_STATUS.PEER_HEALTH    31:16  far receiver's lane health, so the health of
+                                  own transmit lanes
+LANE_LOCK.BLOCK            15:0   block lock per lane
+LANE_LOCK.METAFRAME        31:16  metaframe lock per lane
+POOL_STATUS.POOL0          9:0    rows held in the slice 0 pool
+POOL_STATUS.POOL1          25:16  rows held in the slice 1 pool
+XON_STATUS0/1              31:0   XON state the scheduler uses, channels
+                                  0 to 31 and 32 to 63
+XON_STATUS2                2:0    the same for channels 64 to 66
+=========================  =====  ==============================================
+
+Every status field reads 0 in reset. Lane vectors have bits 15:8 zero in
+C2C.
+
+Counters
+~~~~~~~~
+
+Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits, saturates at all ones
+and counts the cycles in which its event occurs. For a per-lane event a cycle
+counts once however many lanes report it. A write of any value clears a
+counter. If its event occurs in the cycle of the clearing write, the counter
+reads 1 afterwards, so no event is lost. Every counter resets to 0.
+
+===  ===================  ======================================================
+n    Counter              Event
+===  ===================  ======================================================
+0    CRC24                a control word failed CRC24
+1    FRAMING              a block had framing bits 00 or 11
+2    UNKNOWN              a control word of unknown form
+3    SEQ_GAP              a beat's sequence number did not match (D2D)
+4    REPLAY               a replay started (D2D)
+5    ACK_TIMEOUT          the acknowledge timeout expired (D2D)
+6    RETRAIN              a retrain started
+7    POOL_GUARD           a beat was refused by the commit guard (D2D)
+8    BLOCK_LOCK_LOSS      a lane lost block lock
+9    MF_LOCK_LOSS         a lane lost metaframe lock
+10   SCRAM_BAD            a lane entered bad scrambler state
+11   CRC32                a diagnostic word failed CRC32
+12   ALIGN_LOSS           the deskew unit lost alignment
+13   PHY_LOCK_LOSS        ``phy_rx_lock`` fell on a lane
+14   CAL_TIMEOUT          the calendar age limit forced XOFF
+15   PEER_RESET           the far side's epoch changed
+16   DEGRADE              a direction switched to the 8-lane map
+17   OOB_CRC4             an out-of-band calendar failed CRC4 or lost FC_SYNC
+                          (C2C)
+18   SKIP_DROP            a skip word was removed
+19   RX_PKTS              a packet left an egress port with TLAST
+20   TX_PKTS              a packet's last transfer was accepted on an ingress
+                          port
+21   ERR_PKTS             a packet left an egress port with TUSER set
+===  ===================  ======================================================
+
+Counters 19 to 21 count the cycles in which either port of the direction
+reports the event, so two packets in one cycle count once.
+
+Interrupts
+~~~~~~~~~~
+
+INT_STATUS bit ``k`` is set by source ``k`` and stays set until software
+writes 1 to it. If the source fires in the cycle of the clearing write, the
+bit stays set. INT_ENABLE has one enable per source, and ``irq`` is high
+while any enabled bit of INT_STATUS is set. Both registers reset to 0.
+
+===  ============  =============================================================
+Bit  Source        Set when
+===  ============  =============================================================
+0    LINK_DOWN     the link leaves the up state
+1    LINK_UP       the link enters the up state
+2    DEGRADE       either direction switches to the 8-lane map
+3    RETRAIN       a retrain starts
+4    PEER_RESET    a new far-side epoch is seen
+5    LINK_FAIL     the link stays down because fewer than eight lanes are
+                   healthy, or in C2C because a lane failed
+6    COUNTER       any of counters 0 to 18 counts
+===  ============  =============================================================
+
+Concurrent requests
+-------------------
+
+The table gives the outcome wherever two requests can meet on one resource.
+
+==========================  ====================================================
+Case                        Outcome
+==========================  ====================================================
+two ingress transfers       Both ports accept in the same cycle. The queues are
+                            separate, and which channel is sent first is free.
+two scheduler visits        The two visits of one cycle read different channels
+                            (one per slice, or one protocol channel). The packer
+                            places them in an order the scheduler picks, and
+                            which is first is free.
+doorbell and bursts         The doorbell goes first at the next burst boundary.
+live configuration write    Applies as listed under configuration fields. A
+                            burst already sized is not changed.
+counter event and clear     The counter reads 1.
+interrupt event and clear   The status bit stays set.
+AXI same ID                 Responses return in request order, per AXI4.
+AW and AR together          Taken in either order. No order is promised.
+``chan_ready`` mid-burst    The burst completes, and the channel's next burst
+                            waits for the bit.
+retrain during degrade      The retrain starts at once and the degrade is
+                            abandoned. Bring-up then chooses the map.
+reset of one domain         As given in :doc:`operation`.
+first cycle after reset     An APB access is served with reset values. Ready
+                            outputs may still be low, and a source waits for
+                            them.
+==========================  ====================================================

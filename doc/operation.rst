@@ -1,0 +1,216 @@
+Operation
+=========
+
+The link manager of each side brings its receive direction up, exchanges
+its state with the far side in diagnostic words and starts data once both
+directions are aligned. It then watches lane health, degrades a direction to
+an 8-lane map when a lane fails, and retrains when alignment is lost or
+replay makes no progress. Each side runs its own copy, and the two meet only
+through the diagnostic fields of :doc:`link_format`.
+
+Bring-up
+--------
+
+===========  ==============  ===================================================
+State        STATE sent      Action and exit
+===========  ==============  ===================================================
+OFF          down or         In reset or while CTRL.LINK_EN is 0. The
+             retrain         transmitter sends metaframes on every lane of the
+                             build, with link IDLE beats in D2D and idle words
+                             in C2C. Left when CTRL.LINK_EN is 1.
+LOCK         down or         Every lane acquires block lock and metaframe lock.
+             retrain         Left when every lane of the build is locked, or
+                             after 16 metaframes with the lanes that are.
+DESKEW       down or         The receive map is chosen and the deskew unit
+             retrain         aligns its lanes on a common sync word.
+EXCHANGE     aligned         The epoch is settled and the side waits for the
+                             far side. Left for UP.
+UP           up              Data flows. The receiver commits and the
+                             transmitter sends numbered beats.
+RETRAIN      retrain         Every lane's block lock is dropped, and the side
+                             returns to LOCK keeping its link state.
+FAIL         down or         Too few lanes are healthy. Left for LOCK when
+             retrain         enough lanes are healthy again.
+===========  ==============  ===================================================
+
+STATE is sent as down until the side has settled an epoch after its own
+reset, and as retrain after that, in every state where the table gives both.
+
+At the end of LOCK the side chooses its receive map from the lanes that are
+healthy. The 16-lane map is chosen when all 16 lanes are healthy, and
+otherwise the 8-lane map of the lowest eight healthy lanes. A retrain that
+was not requested through CTRL.RETRAIN never widens an 8-lane map. In D2D
+fewer than eight healthy lanes, and in C2C any unhealthy lane, lead to FAIL
+and the LINK_FAIL interrupt. The side sends MAP_REQ 1 for the 8-lane map and
+0 for the 16-lane map. The far transmitter follows MAP_REQ at its next
+metaframe boundary and reports the map it sends in MAP_ECHO.
+
+In EXCHANGE the side reads the first good diagnostic word from the far side.
+If it has been reset since it last settled an epoch, it adopts the far
+side's PEER field plus one, modulo 8, as its own epoch. At first bring-up the
+far side has seen no epoch and sends PEER 0, so both sides adopt 1. The side
+then sends STATE aligned with its epoch. It enters UP when a good diagnostic
+word from the far side holds all of these:
+
+* STATE aligned or up;
+* PEER equal to its own epoch;
+* MAP_ECHO equal to its own MAP_REQ.
+
+In D2D the two sides then exchange their next expected sequence numbers with
+SEQ_SYNC link beats before any replay or new beat, as described in
+:doc:`retry`. Both ends restart the CRC24 accumulation at link-up.
+
+A side in UP whose far side reports STATE down or retrain returns to
+EXCHANGE and stops sending numbered beats. Its own receive direction keeps
+its lock and alignment.
+
+Reset epoch
+~~~~~~~~~~~
+
+Each side sends its own 3-bit epoch in EPOCH and the last epoch it has seen
+from the far side in PEER. The first epoch seen after a side's own reset is
+recorded without further action. Any later change of the far side's EPOCH in
+a good diagnostic word with STATE aligned or up is a peer reset. A retrain
+keeps the epoch, so it is never mistaken for a reset.
+
+On a peer reset the surviving side does the following:
+
+* counts PEER_RESET and raises the PEER_RESET interrupt;
+* flushes its replay buffer and restarts its sequence numbers, as described
+  in :doc:`retry`;
+* ends every outstanding requester transaction with SLVERR;
+* drops the completer requests of the old epoch not yet issued, finishes
+  those already issued on ``m_axi`` and discards their responses;
+* closes every partial packet on its egress ports with the error flag;
+* discards doorbell messages in flight.
+
+Bursts of a packet that was partly sent before the reset reach the reset
+side without their SOP, and that side starts an errored packet from them.
+
+Degrade
+-------
+
+Each direction degrades on its own. A lane is unhealthy when ``phy_rx_lock``
+is low, block lock or metaframe lock is lost, or its scrambler state is bad.
+When a lane of the active 16-lane receive map becomes unhealthy, the
+following happens, with R the receiving side and T the far transmitter:
+
+#. R stops committing and discards everything after its commit point.
+#. R sends the new HEALTH vector and MAP_REQ 1 in its next diagnostic words.
+#. T adopts the 8-lane map of the lowest eight healthy lanes of that HEALTH
+   vector. The diagnostic word that closes T's last metaframe in the 16-lane
+   map carries MAP_ECHO 1, and the next metaframe is sent in the 8-lane map.
+#. R switches its deskew set at the boundary that follows the diagnostic
+   word with MAP_ECHO 1. Lanes that kept lock keep their lock and alignment.
+#. R asks for a replay, and traffic resumes from the commit point.
+
+While any active lane is unhealthy or a map change is pending, both sides
+freeze their count of retry attempts and their retry and acknowledge
+timeouts, so a degrade is never overtaken by a retrain. A receiver that
+misses the diagnostic word with MAP_ECHO 1 switches at the boundary after the
+next good one, and the metaframe between is lost and replayed.
+
+A stuck lane is detected within 64 blocks by its block lock, the report and
+the adoption take at most two metaframes, and the switch happens at the
+third boundary at most. With one replay round trip traffic resumes well
+inside eight metaframes. The replay buffer, sequence numbers and commit
+point are kept, so no beat and no AXI transaction is lost.
+
+The map widens again only on a retrain requested through CTRL.RETRAIN. A
+lane that fails in an 8-lane map leads to a retrain, which chooses a new
+8-lane map or ends in FAIL. In C2C a lane failure leads to FAIL.
+
+Retrain
+-------
+
+A retrain starts on any of these:
+
+* the deskew unit loses alignment;
+* eight consecutive retry attempts make no progress (D2D);
+* a lane of an 8-lane receive map becomes unhealthy;
+* a write of 1 to CTRL.RETRAIN.
+
+A retrain counts RETRAIN and raises the RETRAIN interrupt. The side drops
+block lock on every lane and runs LOCK, DESKEW and EXCHANGE again. The
+epoch, the replay buffer, the sequence numbers and the commit point are
+kept, and outstanding AXI transactions complete after the link is up again.
+A retrain request during a degrade starts the retrain at once.
+
+Receive errors
+--------------
+
+Every receive error is counted. In D2D an error in the beat stream discards
+everything after the commit point and leads to a replay, as described in
+:doc:`retry`. In C2C it is contained by the error flag.
+
+======================  ==========  ================  ==========================
+Error                   Detected    Counter           Action
+======================  ==========  ================  ==========================
+PHY loss of lock        lane rx     PHY_LOCK_LOSS     lane unhealthy
+block lock loss         lane rx     BLOCK_LOCK_LOSS   lane unhealthy
+metaframe lock loss     lane rx     MF_LOCK_LOSS      lane unhealthy
+bad scrambler state     lane rx     SCRAM_BAD         lane unhealthy
+framing bits 00 or 11   lane rx     FRAMING           beat error
+unknown control form    parser      UNKNOWN           beat error
+CRC24 failure           parser      CRC24             beat error
+sequence mismatch       retry rx    SEQ_GAP           replay (D2D)
+no acknowledge          retry tx    ACK_TIMEOUT       replay from the oldest
+                                                      beat (D2D)
+diagnostic CRC32        lane rx     CRC32             the word's fields ignored
+alignment loss          deskew      ALIGN_LOSS        retrain
+lost reset calendar     flow ctrl   CRC24             states held until the next
+                                                      reset calendar
+no good calendar round  flow ctrl   CAL_TIMEOUT       forced XOFF until a good
+                                                      round
+out-of-band CRC4        oob rx      OOB_CRC4          forced XOFF until a good
+                                                      calendar (C2C)
+buffer full at commit   commit      POOL_GUARD        commit guard
+new peer epoch          link mgr    PEER_RESET        peer reset handling
+EOP with error          parser      ERR_PKTS          packet carries the flag
+======================  ==========  ================  ==========================
+
+An unhealthy lane leads to a degrade or a retrain as described above. A beat
+error in D2D discards everything after the commit point and asks for a
+replay. The calendar bits of the failing word are ignored until the next
+good word with the reset-calendar bit set.
+
+In C2C a beat error is handled as follows, so that every packet that differs
+from what was sent carries the error flag:
+
+* Data after the last good burst or idle word is discarded, and every open
+  packet on every channel is closed with the error flag.
+* The data covered by the next good burst or idle word is delivered to the
+  channel named in that word's acknowledge field, in a packet that carries
+  the error flag. When the field is 0 there is no such data.
+* After that, a burst without SOP on a channel with no open packet starts a
+  packet that carries the error flag, and a burst with SOP on a channel with
+  an open packet first closes that packet with the error flag.
+
+The second rule covers a damaged burst word whose whole packet follows it,
+which would otherwise vanish without a flag. Skip words are removed and
+counted by SKIP_DROP, and they are not errors.
+
+Reset of one domain
+-------------------
+
+===============  ===============================================================
+Domain           Effect
+===============  ===============================================================
+core, D2D        The side's ports accept nothing and its lanes send zero. The
+                 far side loses lock on every lane and retrains. When reset
+                 ends the side brings the link up, adopts a new epoch, and the
+                 far side handles a peer reset.
+core, C2C        As in D2D. The out-of-band transmitter keeps running and sends
+                 every channel XOFF, because the states it takes from the core
+                 are XOFF in reset.
+``fc_clk``       FC_DATA and FC_SYNC stay 0 while FC_CLK runs. The far receiver
+                 sees no FC_SYNC, forces every channel to XOFF and counts
+                 OOB_CRC4. The first good round after the reset restores the
+                 states. No data is lost, and the lanes are not affected.
+``fc_rx_clk``    No calendar reaches the core, and the calendar age forces every
+                 channel to XOFF after CAL_TIMEOUT cycles. The first good round
+                 after the reset restores the states. No data is lost.
+===============  ===============================================================
+
+A side whose core is reset loses everything it held. What its far side does
+is the peer reset handling above.

@@ -1,0 +1,101 @@
+Pipeline
+========
+
+The core runs on one 360 MHz clock (2.78 ns) and moves one 16-word beat per
+cycle in each direction. At the slow corner of ASAP7 a stage holds at most
+two 32-bit adds, so the CRC trees, the rotators and the priority encoders
+are spread over several stages. The transmit path from the packer to the
+lane map has no valid bits and advances on the registered beat enable
+``map_tx_adv``, which is low in the cycles in which the lanes take no block.
+
+Latency budgets
+---------------
+
+The figures are budgets, in core cycles, that the RTL must meet. The
+flow-control and retry arithmetic of :doc:`flow_control` and :doc:`retry` is
+built from them.
+
+==================  ===========================================  ======
+Unit                Span                                         Budget
+==================  ===========================================  ======
+azd_tx_queue        transfer accepted to length seen by the      2
+                    scheduler
+azd_tx_sched        ``fc_xon`` sampled to queue words out        4
+azd_burst_pack      words in to beat out                         3
+azd_retry_tx        beat in to beat out, replay buffer written   2
+azd_ctrl_stamp      beat in to stamped beat out, CRC24 filled    4
+azd_lane_map_tx     beat to lane words                           1
+azd_lane_tx         payload word to PHY word                     5
+azd_lane_rx         PHY word to descrambled word                 6
+azd_deskew          latest lane's word to beat out, plus the     3
+                    skew, up to 32
+azd_rx_parse        beat in to CRC24 results                     4
+azd_retry_rx        checked beat to accepted beat                2
+azd_rx_commit       accepted beat to commit bus                  3
+azd_rx_reasm        commit bus to egress TVALID                  4
+azd_rx_reasm        commit to rows held updated                  2
+azd_fc              rows held to calendar vector                 2
+azd_fc              checked calendar word to ``fc_xon``          2
+azd_regs            APB access                                   0
+==================  ===========================================  ======
+
+Path figures built from the unit budgets:
+
+==============================================  ==========================
+Path                                            Budget
+==============================================  ==========================
+stamp to CRC24 check, 32 blocks of skew         56 cycles
+replay round trip                               140 cycles
+acknowledge round trip                          130 beats
+flow-control loop, D2D                          150 cycles
+flow-control loop, C2C                          380 cycles
+stuck lane to traffic resumed                   8 metaframes
+doorbell at the packer to its control word out  BurstMax / 8 + 1 words
+==============================================  ==========================
+
+The replay round trip runs from the error to the first replayed beat
+checked. At one error per 977 cycles, which is
+1e-6 errors per bit on 16 lanes, it costs about 14% of goodput against a 20%
+allowance. The unacknowledged limit of 160 beats covers the acknowledge
+round trip with margin.
+
+Throughput
+----------
+
+Sixteen lanes carry ``16 x 64 / 67 = 15.28`` words per cycle after
+64b/67b framing, and the metaframe takes 4 of every 2048 blocks. With 64-byte
+packets each packet is a burst word and 8 data words, so at most 88.9% of
+the capacity carries data. With uniform packets of 64 to 1518 bytes,
+BurstMax 256 and BurstMin 64, the budget is about 95%. These figures assume
+traffic spread over both slices. One ingress port takes at most one packet
+per cycle, so 64-byte packets on one slice alone reach 9 words per cycle,
+59% of the capacity.
+
+Memories
+--------
+
+Every memory is built from ``azd_ram_1rw`` or ``azd_ram_1r1w``. Sizes are
+parameters, and the layout run may use reduced sizes.
+
+=======================  =====  ==========================  =====  =====
+Memory                   Count  Words x bits                Ports  Build
+=======================  =====  ==========================  =====  =====
+replay buffer            1      256 x 1024, 16 banks        1RW    D2D
+replay control mask      1      256 x 16                    1RW    D2D
+transmit queues          2      256 x 64 per bank,          1R1W   both
+                                16 banks
+protocol tx queues       2      8 x 64 per bank, 16 banks   1R1W   D2D
+reassembly pools         2      512 x 64 per bank,          1R1W   both
+                                16 banks
+pool row metadata        2      512 x 16                    1R1W   both
+deskew FIFOs             lanes  64 x 66                     1R1W   both
+AXI request buffer       1      512 x 64 per bank,          1R1W   D2D
+                                16 banks
+AXI response buffer      1      192 x 64 per bank,          1R1W   D2D
+                                16 banks
+doorbell buffer          1      512 x 64                    1R1W   D2D
+=======================  =====  ==========================  =====  =====
+
+A transmit queue gives each of its 32 channels 8 rows of 16 words. A pool
+row's metadata holds its next-row pointer and its segment count. A deskew
+entry holds the word, its control flag and its sync flag.

@@ -1,0 +1,234 @@
+Verification
+============
+
+The block is verified at two levels. The hardest units have testbenches of
+their own, and the whole design is verified with two adapters connected back
+to back through a lane PHY model. Every expected value comes from a
+transaction-level reference model or an independent implementation written
+from this specification, never from the RTL. Where the model and the RTL
+disagree, the specification decides which is fixed.
+
+The top-level tests below are not yet written, and most unit benches are in
+progress. Their names are fixed here so that the review table of
+:doc:`design_review` can refer to them.
+
+Testbench
+---------
+
+The top-level testbench is module based, with tasks and bus-functional
+models:
+
+* a lane PHY model per direction with settable skew per lane, random and
+  burst bit errors, errors aimed at a chosen word and bit, stuck lanes, loss
+  of lock, and skip insertion and deletion;
+* AXI4-Stream source and sink models per port, with random TVALID and TREADY
+  gaps, random ``chan_ready`` patterns and stalled channels;
+* AXI4 master and slave models with random IDs, lengths, sizes and delays,
+  and a memory behind the slave;
+* a doorbell source and sink, an APB master, and the reset and clock
+  generators of every domain;
+* the reference model and the scoreboards;
+* the bound checkers of every unit and the invariant checkers below.
+
+The reference model keeps, per direction, a queue of packets per channel, the
+AXI transactions of each requester with their expected data and responses,
+the doorbell messages, and the flow-control state each receiver advertises.
+It predicts the bursts of every packet from the sizing rule of
+:doc:`link_format`, and it predicts which transactions end with SLVERR and
+which packets carry the error flag from the events the testbench injects.
+Scoreboards compare what leaves each port against the model.
+
+Invariants
+----------
+
+These are checked in every top-level test:
+
+* per channel, the data delivered equals the data sent, in order and without
+  duplication, and in C2C every packet that differs carries the error flag;
+* no receive buffer ever exceeds its depth, and POOL_GUARD stays zero;
+* after the scheduler samples ``fc_xon[c]`` low, at most
+  ``2 x BurstMax / 8`` data words of channel ``c`` leave the packer, replays
+  excluded;
+* every AXI transaction completes exactly once, with OKAY or the response of
+  the memory unless the model predicts SLVERR, and same-ID responses return
+  in request order;
+* every doorbell is delivered once and in order;
+* every egress transfer follows the TKEEP, TLAST and TUSER rules of
+  :doc:`interface`, and no port accepts a transfer while its domain is in
+  reset;
+* ``|RD|`` stays within 96 on every lane, and every block has framing 01 or
+  10 on the transmit side;
+* every handshake follows its protocol, checked by bound SystemVerilog
+  checkers.
+
+Unit tests
+----------
+
+Each unit bench lives in ``dv/unit/<bench>/`` and lists its runs in
+``tests.txt``.
+
+=============  =================================================================
+Bench          Checks
+=============  =================================================================
+lane_tx        framing, scrambler against the worked keystream, disparity
+               bound, CRC32 against the worked example, metaframe lengths 64 to
+               8192
+lane_rx        block lock from every bit offset, unlock at 16 invalid headers in
+               64 and not at 15, metaframe lock and loss, bad scrambler state
+               after three mismatches and not after one corrupted state word,
+               skips added and dropped, and a bit error that turns an idle word
+               into the skip type code
+deskew         random skew 0 to 32 per lane, exactly 32, both maps, alignment
+               loss
+lane_map_tx    both maps, beat enable pattern, lanes outside the map
+crc24          CRC24 over random beats with control words at every position
+               against a bit-serial model, both worked examples
+parse          decode of every control form, unknown forms, CRC24 failures at
+               every position, calendar and acknowledge extraction
+tx_sched       burst sizes for every packet length 1 to 2048 with and without
+               BurstMin, the 513-byte split, DRR fairness, the XOFF bound
+pack           BurstShort spacing, idle padding, three bursts closed in one
+               beat, doorbell insertion at the next burst boundary
+retry          retry transmitter and receiver over a lossy channel, errors in
+               sequence and CRC fields, acknowledge loss alone
+reasm          interleaved bursts of many channels, stalled channels, row
+               release, three segments per beat
+fc             chunk order, reset-calendar loss, calendar age, thresholds and
+               share limit
+oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
+               domain alone
+link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
+               freeze, retrain
+regs           every register's reset value and access type, PSLVERR cases,
+               counter saturation and clear, W1C, ``irq``
+=============  =================================================================
+
+Top-level tests
+---------------
+
+Each test runs on fixed seeds, with assertions on and random backpressure on
+every port unless it says otherwise. D2D tests run the D2D build and C2C
+tests the C2C build.
+
+=======================  ======================================  ==================================
+Test                     Scenario                                Pass condition
+=======================  ======================================  ==================================
+top_smoke                a few packets per slice, one AXI write  all delivered
+                         and read, one doorbell
+top_all_channels         all 64 channels, random sizes 1 to      invariants
+                         2048 bytes, random ingress
+                         interleaving
+top_burst_split          the 513-byte packet with BurstMax 256,  a lane monitor sees bursts of 256,
+                         BurstShort 64 and BurstMin 64, then     192 and 65 bytes, then 256, 256
+                         BurstMin off                            and 1
+top_single_channel       one channel of back-to-back 1518-byte   invariants, rate reported
+                         packets
+top_sink_xoff            sinks stall channels until they reach   the XOFF bound and the buffer
+                         XOFF                                    depths hold
+top_skew32               skew of exactly 32 blocks on one lane,  link up, invariants
+                         then random skew up to 32 on all lanes
+top_skip                 skip words inserted and deleted on      no error counted, invariants
+                         every lane
+top_random_init          random initial contents of unreset      invariants
+                         state and a random legal configuration
+top_reset_side           one side reset mid-traffic, then an     SLVERR and error flags as
+                         access on every port in the first       predicted, new epoch
+                         cycle after reset
+top_c2c_reset_domains    each C2C reset domain alone mid-        forced XOFF and recovery, no loss
+                         traffic, then an access in the first
+                         cycle after each reset
+top_rate_1518            all channels, 1518-byte packets at      no deadlock, rate reported
+                         full load, some sinks stalled
+top_rate_uniform         all channels, uniform 64 to 1518 bytes  92% with all sinks ready
+                         at full load, with and without stalled
+                         sinks
+top_rate_64              all channels, 64-byte packets           85%
+top_rate_one_slice       64-byte packets on even channels only   reported, not judged
+top_error_soak           1e-6 random bit errors per lane for     no corruption, loss or
+                         500,000 cycles                          duplication, goodput at least 80%
+                                                                 of the error-free run
+top_lane_stuck           a lane sticks mid-traffic               traffic resumes in the 8-lane map
+                                                                 within eight metaframes, no AXI
+                                                                 loss
+top_lane_stuck_replay    a lane sticks in the middle of a        as top_lane_stuck
+                         replay
+top_field_errors         errors aimed at CRC24 fields and        invariants
+                         sequence fields
+top_lost_reset_cal       errors on control words with the        states held and recovered, no
+                         reset-calendar bit set                  overflow
+top_xoff_axi             every packet channel held at XOFF       every AXI transaction completes
+                         while AXI reads and writes run
+top_replay_payload       payload words with bit 63 set, errors   invariants
+                         forcing replays
+top_reverse_errors       errors on the reverse direction only,   no duplicate
+                         forcing acknowledge-timeout replays
+top_reverse_stuck_stall  a reverse lane sticks while a sink is   no overflow
+                         stalled
+top_threshold_errors     a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
+                         threshold while error bursts hit
+top_eight_failures       eight consecutive failed attempts with  retrain, no SLVERR, nothing lost
+                         AXI in flight
+top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged
+                         and data
+top_c2c_sink_stall       C2C with a stalled sink                 no overflow
+top_msg_latency          doorbells under BurstMax load on every  latency within budget
+                         channel
+top_three_commits        packets of 64, 8 and 8 bytes with       invariants
+                         BurstShort 64 on many channels
+top_commit_link_word     link beats between a burst's data and   invariants
+                         its closing word, errors on the
+                         closing word
+top_c2c_channel_repeat   C2C error on a burst word followed by   the packet is delivered flagged
+                         its whole packet
+top_peer_reset_axi       a side is reset with requests issued    SLVERR as predicted, no stale
+                         and not yet issued at the far           response
+                         completer
+=======================  ======================================  ==================================
+
+Cover points
+------------
+
+The coverage run requires each of these to be hit:
+
+* a control word at every beat position, and two burst words in one beat;
+* three bursts closed in one beat, and a segment of zero words;
+* every EOP_Format valid-byte count, and a received EOP with error;
+* every link type received, and a stale REPLAY_START;
+* a replay that starts mid-burst, and a replay with the window full;
+* the sequence number wrapping, and the epoch wrapping from 7 to 0;
+* every calendar chunk lost once, and the calendar age forcing XOFF;
+* each pool at XOFF, the share limit acting, and XON after XOFF;
+* skew of 0 and of 32 blocks, and a skip added and dropped on each lane;
+* a degrade of each direction, a degrade during a replay, and a retrain
+  during a degrade;
+* an AXI read of 256 beats, a request waiting for its reservation, and 32
+  transactions outstanding;
+* a doorbell waiting behind a BurstMax burst;
+* every counter counting and saturating, and every interrupt source firing;
+* in C2C, each rule of the error recovery acting once.
+
+Targets
+-------
+
+==========================================  ============  ===================
+Figure                                      Target        Run
+==========================================  ============  ===================
+uniform 64 to 1518 bytes, all channels      92%           top_rate_uniform
+64-byte packets, all channels               85%           top_rate_64
+64-byte packets, one slice                  reported      top_rate_one_slice
+goodput at 1e-6 errors per bit per lane     80%           top_error_soak
+stuck lane to traffic resumed               8 metaframes  top_lane_stuck
+line and branch coverage                    90%           coverage
+==========================================  ============  ===================
+
+Throughput is measured as data bytes delivered per cycle over a window after
+the link is up, divided by the post-64b/67b capacity of the active lanes. The
+one-slice figure is bounded at 59% by the single ingress port and is reported
+without a pass condition.
+
+Models and proofs
+-----------------
+
+A Murphi model of the retry and acknowledge messages over a lossy link runs
+with ``make model``. SymbiYosys proves at small widths that replay neither
+loses nor duplicates data. Their scope and findings are in :doc:`retry`.

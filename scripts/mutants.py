@@ -1,0 +1,197 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL mutants into dv/mutants.tsv, or run them against their tests.
+
+draw: candidate lines of the named RTL files are shuffled with shuf (fixed random
+source) and the first control line and the first data line of each file are taken.
+Each line's fault is the first operator of OPERATORS that applies, rotated by the row
+number so that the operators spread. Rows are only ever appended.
+
+run: each row is applied to a copy of the tree under build/mutants/<id> and the row's
+test is compiled and run there. A mutant is killed when the test fails or its cycle
+watchdog fires; a build error or a wall-clock time-out is not a kill.
+"""
+
+import argparse
+import concurrent.futures as cf
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+HEADER = ("# Deliberate test bugs: each row is a one-line fault that is applied to a copy of the\n"
+          "# design, never to the product, and must make the named test fail.\n"
+          "# id\tfile\tline\tclass\toperator\told\tnew\tbench\ttest\twaiver\n")
+
+# operator name, pattern, replacement
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("bit1-to-0", r"1'b1", "1'b0"),
+    ("bit0-to-1", r"1'b0", "1'b1"),
+    ("add-to-sub", r"(?<=\w|\)) \+ (?=\w|\()", " - "),
+    ("sub-to-add", r"(?<=\w|\)) - (?=\w|\()", " + "),
+    ("not-drop", r"!(?=[\w(])", ""),
+    ("band-to-bor", r"(?<=\w|\)) & (?=[\w(~])", " | "),
+    ("bor-to-band", r"(?<=\w|\)) \| (?=[\w(~])", " & "),
+    ("xor-to-and", r"(?<=\w|\)) \^ (?=[\w(~])", " & "),
+    ("ge-to-gt", r">=", ">"),
+    ("gt-to-ge", r"(?<![->])>(?![>=])", ">="),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|\?|state|valid|_en\b|enable|ready|lock|cnt|count|ptr|"
+                     r"full|empty|hold|adv|take|err|bad|last|first|sop|eop|_q\b")
+SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|integer|localparam|parameter|`|module|"
+                  r"endmodule|end\b|begin\b|else\s*$|default|endcase|genvar|generate|endgenerate)")
+
+
+def candidates(path):
+    lines = path.read_text().splitlines()
+    out = []
+    for number, text in enumerate(lines, 1):
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code):
+            continue
+        if any(re.search(p, code) for _, p, _ in OPERATORS):
+            out.append((number, code))
+    return out
+
+
+def shuffled(items, seed):
+    source = ROOT / "build" / "mutants" / "random-source"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((f"azd-mutants-{seed}\n" * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    order = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [items[int(i)] for i in order]
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if line.startswith("#") or not line.strip():
+                continue
+            rows.append(line.split("\t"))
+    return rows
+
+
+def draw(opts):
+    rows = read_table()
+    used = {(r[1], r[2]) for r in rows}
+    next_id = len(rows) + 1
+    new_rows = []
+    for spec in opts.files:
+        file, bench, test = spec.split(":")
+        path = ROOT / file
+        picked = {"control": None, "data": None}
+        for number, code in shuffled(candidates(path), opts.seed + next_id):
+            kind = "control" if CONTROL.search(code) else "data"
+            if picked[kind] is None and (file, str(number)) not in used:
+                picked[kind] = (number, code)
+        for kind in ("control", "data"):
+            if picked[kind] is None:
+                continue
+            number, code = picked[kind]
+            applicable = [op for op in OPERATORS if re.search(op[1], code)]
+            name, pattern, repl = applicable[next_id % len(applicable)]
+            old = path.read_text().splitlines()[number - 1]
+            new = re.sub(pattern, repl, old, count=1)
+            new_rows.append([f"M{next_id:02d}", file, str(number), kind, name,
+                             old.strip(), new.strip(), bench, test, ""])
+            next_id += 1
+    with TABLE.open("a" if TABLE.exists() else "w") as handle:
+        if handle.tell() == 0:
+            handle.write(HEADER)
+        for row in new_rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"{len(new_rows)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+def run_row(row, timeout):
+    ident, file, line, _, _, old, new, bench, test, waiver = (row + [""] * 10)[:10]
+    work = ROOT / "build" / "mutants" / ident
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for part in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / part, work / part)
+    target = work / file
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(line)
+    if number > len(lines) or lines[number - 1].strip() != old:
+        return ident, "line gone", waiver
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new + "\n"
+    target.write_text("".join(lines))
+    folder = "dv/tb" if bench == "top" else f"dv/unit/{bench}"
+    list_file = work / ("dv/tests.txt" if bench == "top" else f"{folder}/tests.txt")
+    args = []
+    for entry in list_file.read_text().splitlines():
+        words = entry.split("#")[0].split()
+        if words and words[0] == test:
+            args = words[1:]
+    build = subprocess.run(["verilator", "--binary", "--assert", "--timing", "-Wno-fatal",
+                            "-Wno-lint", "-Wno-style", "-j", "2", "--top-module", "tb",
+                            "-f", f"{folder}/tb.f", "-Mdir", "obj"],
+                           cwd=work, capture_output=True, text=True)
+    if build.returncode != 0:
+        return ident, "no build", waiver
+    try:
+        result = subprocess.run(["obj/Vtb"] + args, cwd=work, capture_output=True,
+                                text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "wall-clock time-out", waiver
+    text = result.stdout + result.stderr
+    killed = result.returncode != 0 or "TEST FAILED" in text or "TEST PASSED" not in text
+    return ident, "killed" if killed else "survived", waiver
+
+
+def run(opts):
+    rows = read_table()
+    if opts.only:
+        rows = [r for r in rows if r[0] in opts.only]
+    if not rows:
+        print("no mutants in the table")
+        print("0 passed, 1 failed")
+        return 1
+    bad = 0
+    waived = 0
+    with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for ident, status, waiver in pool.map(lambda r: run_row(r, opts.timeout), rows):
+            if status == "killed":
+                print(f"{ident} killed")
+            elif status == "survived" and waiver:
+                waived += 1
+                print(f"{ident} survived, waived: {waiver}")
+            else:
+                bad += 1
+                print(f"{ident} {status}")
+    if waived > 2:
+        print(f"{waived} waivers, at most two are allowed")
+        bad += 1
+    print(f"mutants: {len(rows) - bad - waived} killed, {waived} waived, {bad} not killed")
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--seed", type=int, default=2026)
+    d.add_argument("files", nargs="+", help="file:bench:test")
+    r = sub.add_parser("run")
+    r.add_argument("--jobs", type=int, default=4)
+    r.add_argument("--timeout", type=int, default=600)
+    r.add_argument("only", nargs="*")
+    opts = parser.parse_args()
+    return draw(opts) if opts.command == "draw" else run(opts)
+
+
+if __name__ == "__main__":
+    sys.exit(main() or 0)
