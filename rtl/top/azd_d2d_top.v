@@ -252,6 +252,100 @@ module azd_d2d_top (
   output wire pslverr;
   output wire irq;
 
-  // core instance to follow
+  // axi4 tunnel and doorbell are idle until their units are present
+  assign s_axi_awready = 1'b0;
+  assign s_axi_wready = 1'b0;
+  assign s_axi_bvalid = 1'b0;
+  assign s_axi_bid = {AZD_AXI_ID_W{1'b0}};
+  assign s_axi_bresp = 2'b00;
+  assign s_axi_arready = 1'b0;
+  assign s_axi_rvalid = 1'b0;
+  assign s_axi_rid = {AZD_AXI_ID_W{1'b0}};
+  assign s_axi_rdata = {AZD_AXI_DATA_W{1'b0}};
+  assign s_axi_rresp = 2'b00;
+  assign s_axi_rlast = 1'b0;
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_awid = {AZD_AXI_ID_W{1'b0}};
+  assign m_axi_awaddr = {AZD_AXI_ADDR_W{1'b0}};
+  assign m_axi_awlen = {AZD_AXI_LEN_W{1'b0}};
+  assign m_axi_awsize = 3'd0;
+  assign m_axi_awburst = 2'b01;
+  assign m_axi_awlock = 1'b0;
+  assign m_axi_awcache = 4'd0;
+  assign m_axi_awprot = 3'd0;
+  assign m_axi_awqos = 4'd0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_wdata = {AZD_AXI_DATA_W{1'b0}};
+  assign m_axi_wstrb = {AZD_AXI_STRB_W{1'b0}};
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_bready = 1'b0;
+  assign m_axi_arvalid = 1'b0;
+  assign m_axi_arid = {AZD_AXI_ID_W{1'b0}};
+  assign m_axi_araddr = {AZD_AXI_ADDR_W{1'b0}};
+  assign m_axi_arlen = {AZD_AXI_LEN_W{1'b0}};
+  assign m_axi_arsize = 3'd0;
+  assign m_axi_arburst = 2'b01;
+  assign m_axi_arlock = 1'b0;
+  assign m_axi_arcache = 4'd0;
+  assign m_axi_arprot = 3'd0;
+  assign m_axi_arqos = 4'd0;
+  assign m_axi_rready = 1'b0;
+  assign db_tx_ready = 1'b0;
+  assign db_rx_valid = 1'b0;
+  assign db_rx_data = {AZD_DB_W{1'b0}};
+
+  azd_core #(
+      .BUILD(AZD_BUILD_D2D),
+      .LANES(AZD_LANES_D2D)
+  ) u_core (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phy_tx_data(phy_tx_data),
+      .phy_rx_data(phy_rx_data),
+      .phy_rx_lock(phy_rx_lock),
+      .s0_axis_tvalid(s0_axis_tvalid),
+      .s0_axis_tready(s0_axis_tready),
+      .s0_axis_tdata(s0_axis_tdata),
+      .s0_axis_tkeep(s0_axis_tkeep),
+      .s0_axis_tlast(s0_axis_tlast),
+      .s0_axis_tdest(s0_axis_tdest),
+      .s0_chan_space(s0_chan_space),
+      .s1_axis_tvalid(s1_axis_tvalid),
+      .s1_axis_tready(s1_axis_tready),
+      .s1_axis_tdata(s1_axis_tdata),
+      .s1_axis_tkeep(s1_axis_tkeep),
+      .s1_axis_tlast(s1_axis_tlast),
+      .s1_axis_tdest(s1_axis_tdest),
+      .s1_chan_space(s1_chan_space),
+      .m0_axis_tvalid(m0_axis_tvalid),
+      .m0_axis_tready(m0_axis_tready),
+      .m0_axis_tdata(m0_axis_tdata),
+      .m0_axis_tkeep(m0_axis_tkeep),
+      .m0_axis_tlast(m0_axis_tlast),
+      .m0_axis_tdest(m0_axis_tdest),
+      .m0_axis_tuser(m0_axis_tuser),
+      .m0_chan_ready(m0_chan_ready),
+      .m1_axis_tvalid(m1_axis_tvalid),
+      .m1_axis_tready(m1_axis_tready),
+      .m1_axis_tdata(m1_axis_tdata),
+      .m1_axis_tkeep(m1_axis_tkeep),
+      .m1_axis_tlast(m1_axis_tlast),
+      .m1_axis_tdest(m1_axis_tdest),
+      .m1_axis_tuser(m1_axis_tuser),
+      .m1_chan_ready(m1_chan_ready),
+      .ofr_cal_valid(1'b0),
+      .ofr_cal({AZD_OOB_CAL_ENTRIES{1'b0}}),
+      .ofr_cal_fail(1'b0),
+      .oft_cal(),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
 
 endmodule

@@ -1,0 +1,895 @@
+module azd_core (
+    clk,
+    rst_n,
+    phy_tx_data,
+    phy_rx_data,
+    phy_rx_lock,
+    s0_axis_tvalid,
+    s0_axis_tready,
+    s0_axis_tdata,
+    s0_axis_tkeep,
+    s0_axis_tlast,
+    s0_axis_tdest,
+    s0_chan_space,
+    s1_axis_tvalid,
+    s1_axis_tready,
+    s1_axis_tdata,
+    s1_axis_tkeep,
+    s1_axis_tlast,
+    s1_axis_tdest,
+    s1_chan_space,
+    m0_axis_tvalid,
+    m0_axis_tready,
+    m0_axis_tdata,
+    m0_axis_tkeep,
+    m0_axis_tlast,
+    m0_axis_tdest,
+    m0_axis_tuser,
+    m0_chan_ready,
+    m1_axis_tvalid,
+    m1_axis_tready,
+    m1_axis_tdata,
+    m1_axis_tkeep,
+    m1_axis_tlast,
+    m1_axis_tdest,
+    m1_axis_tuser,
+    m1_chan_ready,
+    ofr_cal_valid,
+    ofr_cal,
+    ofr_cal_fail,
+    oft_cal,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq
+);
+
+  parameter integer BUILD = 0;
+  parameter integer LANES = 16;
+
+  `include "azd_defs.vh"
+  `include "azd_link.vh"
+  `include "azd_regmap.vh"
+
+  localparam integer SEGS = 3;
+  localparam integer SEGN_W = 5;
+  localparam integer POOL_W = 10;
+  localparam integer CHW_W = 12;
+  localparam integer Q_W = 12;
+  localparam integer TMO_W = 16;
+  localparam integer PROTO_W = 12;
+  localparam integer ENGINES = 2;
+  localparam integer NW_W = 5;
+  localparam integer REC_W = 11;
+  localparam integer D2D = (BUILD == AZD_BUILD_D2D) ? 1 : 0;
+
+  input wire clk;
+  input wire rst_n;
+  output wire [LANES*AZD_WORD_W-1:0] phy_tx_data;
+  input wire [LANES*AZD_WORD_W-1:0] phy_rx_data;
+  input wire [LANES-1:0] phy_rx_lock;
+  input wire s0_axis_tvalid;
+  output wire s0_axis_tready;
+  input wire [AZD_AXIS_DATA_W-1:0] s0_axis_tdata;
+  input wire [AZD_AXIS_KEEP_W-1:0] s0_axis_tkeep;
+  input wire s0_axis_tlast;
+  input wire [AZD_TDEST_W-1:0] s0_axis_tdest;
+  output wire [AZD_SLICE_CHANNELS-1:0] s0_chan_space;
+  input wire s1_axis_tvalid;
+  output wire s1_axis_tready;
+  input wire [AZD_AXIS_DATA_W-1:0] s1_axis_tdata;
+  input wire [AZD_AXIS_KEEP_W-1:0] s1_axis_tkeep;
+  input wire s1_axis_tlast;
+  input wire [AZD_TDEST_W-1:0] s1_axis_tdest;
+  output wire [AZD_SLICE_CHANNELS-1:0] s1_chan_space;
+  output wire m0_axis_tvalid;
+  input wire m0_axis_tready;
+  output wire [AZD_AXIS_DATA_W-1:0] m0_axis_tdata;
+  output wire [AZD_AXIS_KEEP_W-1:0] m0_axis_tkeep;
+  output wire m0_axis_tlast;
+  output wire [AZD_TDEST_W-1:0] m0_axis_tdest;
+  output wire m0_axis_tuser;
+  input wire [AZD_SLICE_CHANNELS-1:0] m0_chan_ready;
+  output wire m1_axis_tvalid;
+  input wire m1_axis_tready;
+  output wire [AZD_AXIS_DATA_W-1:0] m1_axis_tdata;
+  output wire [AZD_AXIS_KEEP_W-1:0] m1_axis_tkeep;
+  output wire m1_axis_tlast;
+  output wire [AZD_TDEST_W-1:0] m1_axis_tdest;
+  output wire m1_axis_tuser;
+  input wire [AZD_SLICE_CHANNELS-1:0] m1_chan_ready;
+  input wire ofr_cal_valid;
+  input wire [AZD_OOB_CAL_ENTRIES-1:0] ofr_cal;
+  input wire ofr_cal_fail;
+  output wire [AZD_OOB_CAL_ENTRIES-1:0] oft_cal;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [AZD_APB_ADDR_W-1:0] paddr;
+  input wire [AZD_APB_DATA_W-1:0] pwdata;
+  output wire [AZD_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  // reset
+  wire core_rst_n;
+
+  azd_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_in_n(rst_n),
+      .rst_out_n(core_rst_n)
+  );
+
+  // configuration
+  wire reg_link_en;
+  wire reg_retrain;
+  wire reg_burst_min_en;
+  wire [AZD_BURST_FIELD_W-1:0] reg_burst_max;
+  wire [AZD_BURST_FIELD_W-1:0] reg_burst_short;
+  wire [AZD_BURST_FIELD_W-1:0] reg_burst_min;
+  wire [AZD_MF_LEN_W-1:0] reg_mf_len;
+  wire [AZD_SEQ_W-1:0] reg_unack_limit;
+  wire [TMO_W-1:0] reg_retry_timeout;
+  wire [TMO_W-1:0] reg_ack_timeout;
+  wire [POOL_W-1:0] reg_pool_xoff;
+  wire [POOL_W-1:0] reg_pool_xon;
+  wire [CHW_W-1:0] reg_share_limit;
+  wire [PROTO_W-1:0] reg_proto_xoff;
+  wire [PROTO_W-1:0] reg_proto_xon;
+  wire [TMO_W-1:0] reg_cal_timeout;
+  wire [AZD_CHANNELS*Q_W-1:0] reg_quantum;
+
+  // lane transmit
+  wire [LANES-1:0] ltx_take_nxt_all;
+  wire [LANES-1:0] ltx_mf_start_nxt_all;
+  wire [LANES*AZD_DISP_W-1:0] ltx_disparity;
+  wire ltx_take_nxt = ltx_take_nxt_all[0];
+  wire ltx_mf_start_nxt = ltx_mf_start_nxt_all[0];
+  wire map_tx_adv;
+  wire [LANES*AZD_WORD_W-1:0] map_lane_word;
+  wire [LANES-1:0] map_lane_ctrl;
+
+  // lane receive
+  wire [LANES-1:0] lrx_valid;
+  wire [LANES*AZD_WORD_W-1:0] lrx_word;
+  wire [LANES-1:0] lrx_ctrl;
+  wire [LANES-1:0] lrx_bad;
+  wire [LANES-1:0] lrx_sync;
+  wire [LANES-1:0] lrx_blk_lock;
+  wire [LANES-1:0] lrx_mf_lock;
+  wire [LANES-1:0] lrx_scr_bad;
+  wire [LANES-1:0] lrx_diag_valid;
+  wire [LANES*AZD_DIAG_FIELDS_W-1:0] lrx_diag_fields;
+  wire [LANES-1:0] lrx_ev_blk_loss;
+  wire [LANES-1:0] lrx_ev_mf_loss;
+  wire [LANES-1:0] lrx_ev_scr_bad;
+  wire [LANES-1:0] lrx_ev_crc32;
+  wire [LANES-1:0] lrx_ev_skip;
+  wire [LANES-1:0] lrx_ev_phy_loss;
+
+  // link manager
+  wire lm_link_up;
+  wire lm_tx_map8;
+  wire [LANES-1:0] lm_tx_lanes;
+  wire lm_rx_map8;
+  wire [LANES-1:0] lm_rx_lanes;
+  wire lm_dsk_en;
+  wire [AZD_DIAG_FIELDS_W-1:0] lm_diag_fields;
+  wire lm_retry_freeze;
+  wire lm_peer_reset;
+  wire [1:0] lm_link_state;
+  wire [1:0] lm_peer_state;
+  wire lm_link_fail;
+  wire [AZD_EPOCH_W-1:0] lm_epoch;
+  wire [AZD_EPOCH_W-1:0] lm_peer_epoch;
+  wire [LANES-1:0] lm_rx_health;
+  wire [LANES-1:0] lm_peer_health;
+  wire lm_ev_link_up;
+  wire lm_ev_link_down;
+  wire lm_ev_degrade;
+  wire lm_ev_retrain;
+  wire lm_ev_link_fail;
+  wire lm_ev_align_loss;
+
+  // deskew
+  wire dsk_valid;
+  wire [AZD_BEAT_W-1:0] dsk_data;
+  wire [AZD_BEAT_WORDS-1:0] dsk_ctrl;
+  wire [AZD_BEAT_WORDS-1:0] dsk_bad;
+  wire dsk_aligned;
+  wire dsk_ev_align_loss;
+
+  // transmit front end
+  wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec_bytes;
+  wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_end;
+  wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_sop;
+  wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec_bytes;
+  wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_end;
+  wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_sop;
+  wire sch0_take_valid;
+  wire [AZD_TDEST_W-1:0] sch0_take_chan;
+  wire [REC_W-1:0] sch0_take_bytes;
+  wire sch0_take_last;
+  wire sch1_take_valid;
+  wire [AZD_TDEST_W-1:0] sch1_take_chan;
+  wire [REC_W-1:0] sch1_take_bytes;
+  wire sch1_take_last;
+  wire sch0_rd_valid;
+  wire [AZD_TDEST_W-1:0] sch0_rd_chan;
+  wire [NW_W-1:0] sch0_rd_words;
+  wire sch1_rd_valid;
+  wire [AZD_TDEST_W-1:0] sch1_rd_chan;
+  wire [NW_W-1:0] sch1_rd_words;
+  wire txq0_rd_valid;
+  wire [AZD_BEAT_W-1:0] txq0_rd_data;
+  wire [AZD_POS_W-1:0] txq0_rd_start;
+  wire txq1_rd_valid;
+  wire [AZD_BEAT_W-1:0] txq1_rd_data;
+  wire [AZD_POS_W-1:0] txq1_rd_start;
+  wire [ENGINES-1:0] sch_ck_valid;
+  wire [ENGINES*AZD_BEAT_W-1:0] sch_ck_data;
+  wire [ENGINES*AZD_POS_W-1:0] sch_ck_start;
+  wire [ENGINES*NW_W-1:0] sch_ck_words;
+  wire [ENGINES-1:0] sch_ck_sop;
+  wire [ENGINES-1:0] sch_ck_last;
+  wire [ENGINES-1:0] sch_ck_eop;
+  wire [ENGINES*3-1:0] sch_ck_eopb;
+  wire [ENGINES*AZD_CH_W-1:0] sch_ck_chan;
+  wire [ENGINES*2-1:0] pk_ck_pop;
+  wire [ENGINES*NW_W-1:0] pk_done_words;
+  wire pk_mg_ready;
+  wire [AZD_BEAT_W-1:0] pk_beat_data;
+  wire [AZD_BEAT_WORDS-1:0] pk_beat_ctrl;
+  wire pk_beat_empty;
+
+  // retry and stamp
+  wire rt_pk_hold;
+  wire [AZD_BEAT_W-1:0] rt_beat_data;
+  wire [AZD_BEAT_WORDS-1:0] rt_beat_ctrl;
+  wire rt_beat_link;
+  wire [AZD_SEQ_W-1:0] rt_beat_seq;
+  wire [AZD_SEQ_W-1:0] rr_ack_seq;
+  wire rt_retrain_req;
+  wire [3:0] rt_attempts;
+  wire rt_ev_replay;
+  wire rt_ev_ack_timeout;
+  wire rr_ev_seq_gap;
+  wire [AZD_BEAT_W-1:0] st_beat_data;
+  wire [AZD_BEAT_WORDS-1:0] st_beat_ctrl;
+
+  // receive parse, retry and commit
+  wire pc_valid;
+  wire [AZD_BEAT_W-1:0] pc_data;
+  wire [AZD_BEAT_WORDS-1:0] pc_ctrl;
+  wire [AZD_BEAT_WORDS-1:0] pc_good;
+  wire [AZD_BEAT_WORDS-1:0] pc_bad;
+  wire pc_link;
+  wire [3:0] pc_link_type;
+  wire [AZD_SEQ_W-1:0] pc_link_seq;
+  wire [AZD_SEQ_W-1:0] pc_link_id;
+  wire pc_seq_valid;
+  wire [AZD_SEQ_W-1:0] pc_seq;
+  wire pc_ack_valid;
+  wire [AZD_SEQ_W-1:0] pc_ack;
+  wire pc_ev_crc24;
+  wire pc_ev_framing;
+  wire pc_ev_unknown;
+  wire rr_valid;
+  wire [AZD_BEAT_W-1:0] rr_data;
+  wire [AZD_BEAT_WORDS-1:0] rr_ctrl;
+  wire [AZD_BEAT_WORDS-1:0] rr_good;
+  wire [AZD_BEAT_WORDS-1:0] rr_bad;
+  wire [AZD_SEQ_W-1:0] rr_seq;
+  wire [AZD_POS_W-1:0] rr_first;
+  wire rr_resume;
+  wire rr_abort;
+  wire [AZD_SEQ_W-1:0] cm_commit_seq;
+  wire [AZD_POS_W-1:0] cm_commit_pos;
+  wire cm_rollback;
+  wire cm_guard;
+
+  // commit bus and reassembly
+  wire cw_valid;
+  wire [AZD_BEAT_W-1:0] cw_data;
+  wire [SEGS-1:0] cw_seg_v;
+  wire [SEGS*AZD_CH_W-1:0] cw_seg_ch;
+  wire [SEGS*AZD_POS_W-1:0] cw_seg_lo;
+  wire [SEGS*SEGN_W-1:0] cw_seg_n;
+  wire [SEGS-1:0] cw_seg_first;
+  wire [SEGS-1:0] cw_seg_sop;
+  wire [SEGS-1:0] cw_seg_last;
+  wire [SEGS-1:0] cw_seg_eop;
+  wire [SEGS*3-1:0] cw_seg_bytes;
+  wire [SEGS-1:0] cw_seg_err;
+  wire cw_abort;
+  wire [AZD_SLICES-1:0] rs_room;
+  wire [AZD_SLICES*POOL_W-1:0] rs_pool_used;
+  wire [AZD_SLICES*AZD_SLICE_CHANNELS*CHW_W-1:0] rs_ch_words;
+  wire [AZD_SLICES-1:0] rs_ev_rx_pkt;
+  wire [AZD_SLICES-1:0] rs_ev_err_pkt;
+
+  // flow control
+  wire [AZD_CAL_ENTRIES-1:0] fc_tx_cal;
+  wire [AZD_CHANNELS-1:0] fc_xon;
+  wire fc_ev_cal_timeout;
+
+  // counters and interrupts
+  wire [AZD_COUNTERS-1:0] cnt_ev;
+  wire [AZD_INT_SOURCES-1:0] int_ev;
+
+  // registers
+  azd_regs #(
+      .BUILD(BUILD)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .reg_link_en(reg_link_en),
+      .reg_retrain(reg_retrain),
+      .reg_burst_min_en(reg_burst_min_en),
+      .reg_burst_max(reg_burst_max),
+      .reg_burst_short(reg_burst_short),
+      .reg_burst_min(reg_burst_min),
+      .reg_mf_len(reg_mf_len),
+      .reg_unack_limit(reg_unack_limit),
+      .reg_retry_timeout(reg_retry_timeout),
+      .reg_ack_timeout(reg_ack_timeout),
+      .reg_pool_xoff(reg_pool_xoff),
+      .reg_pool_xon(reg_pool_xon),
+      .reg_share_limit(reg_share_limit),
+      .reg_proto_xoff(reg_proto_xoff),
+      .reg_proto_xon(reg_proto_xon),
+      .reg_cal_timeout(reg_cal_timeout),
+      .reg_quantum(reg_quantum),
+      .lm_link_state(lm_link_state),
+      .lm_peer_state(lm_peer_state),
+      .lm_link_fail(lm_link_fail),
+      .lm_tx_map8(lm_tx_map8),
+      .lm_rx_map8(lm_rx_map8),
+      .lm_epoch(lm_epoch),
+      .lm_peer_epoch(lm_peer_epoch),
+      .rt_attempts(rt_attempts),
+      .lm_lane_health(lane_pad(lm_rx_health)),
+      .lm_peer_health(lane_pad(lm_peer_health)),
+      .lrx_blk_lock(lane_pad(lrx_blk_lock)),
+      .lrx_mf_lock(lane_pad(lrx_mf_lock)),
+      .rs_pool_used(rs_pool_used),
+      .fc_xon(fc_xon),
+      .cnt_ev(cnt_ev),
+      .int_ev(int_ev)
+  );
+
+  function automatic [AZD_LANES_MAX-1:0] lane_pad;
+    input [LANES-1:0] lanes;
+    begin
+      lane_pad = {AZD_LANES_MAX{1'b0}};
+      lane_pad[LANES-1:0] = lanes;
+    end
+  endfunction
+
+  // counter events, per-lane events merged
+  assign cnt_ev[AZD_CNT_CRC24] = pc_ev_crc24;
+  assign cnt_ev[AZD_CNT_FRAMING] = pc_ev_framing;
+  assign cnt_ev[AZD_CNT_UNKNOWN] = pc_ev_unknown;
+  assign cnt_ev[AZD_CNT_SEQ_GAP] = rr_ev_seq_gap;
+  assign cnt_ev[AZD_CNT_REPLAY] = rt_ev_replay;
+  assign cnt_ev[AZD_CNT_ACK_TIMEOUT] = rt_ev_ack_timeout;
+  assign cnt_ev[AZD_CNT_RETRAIN] = lm_ev_retrain;
+  assign cnt_ev[AZD_CNT_POOL_GUARD] = cm_guard;
+  assign cnt_ev[AZD_CNT_BLOCK_LOCK_LOSS] = |lrx_ev_blk_loss;
+  assign cnt_ev[AZD_CNT_MF_LOCK_LOSS] = |lrx_ev_mf_loss;
+  assign cnt_ev[AZD_CNT_SCRAM_BAD] = |lrx_ev_scr_bad;
+  assign cnt_ev[AZD_CNT_CRC32] = |lrx_ev_crc32;
+  assign cnt_ev[AZD_CNT_ALIGN_LOSS] = lm_ev_align_loss;
+  assign cnt_ev[AZD_CNT_PHY_LOCK_LOSS] = |lrx_ev_phy_loss;
+  assign cnt_ev[AZD_CNT_CAL_TIMEOUT] = fc_ev_cal_timeout;
+  assign cnt_ev[AZD_CNT_PEER_RESET] = lm_peer_reset;
+  assign cnt_ev[AZD_CNT_DEGRADE] = lm_ev_degrade;
+  assign cnt_ev[AZD_CNT_OOB_CRC4] = (D2D == 0) && ofr_cal_fail;
+  assign cnt_ev[AZD_CNT_SKIP_DROP] = |lrx_ev_skip;
+  assign cnt_ev[AZD_CNT_RX_PKTS] = |rs_ev_rx_pkt;
+  assign cnt_ev[AZD_CNT_TX_PKTS] = (s0_axis_tvalid && s0_axis_tready && s0_axis_tlast) ||
+      (s1_axis_tvalid && s1_axis_tready && s1_axis_tlast);
+  assign cnt_ev[AZD_CNT_ERR_PKTS] = |rs_ev_err_pkt;
+
+  assign int_ev[AZD_INT_LINK_DOWN] = lm_ev_link_down;
+  assign int_ev[AZD_INT_LINK_UP] = lm_ev_link_up;
+  assign int_ev[AZD_INT_DEGRADE] = lm_ev_degrade;
+  assign int_ev[AZD_INT_RETRAIN] = lm_ev_retrain;
+  assign int_ev[AZD_INT_PEER_RESET] = lm_peer_reset;
+  assign int_ev[AZD_INT_LINK_FAIL] = lm_ev_link_fail;
+  assign int_ev[AZD_INT_COUNTER] = |cnt_ev[AZD_CNT_SKIP_DROP:AZD_CNT_CRC24];
+
+  // link manager
+  azd_link_mgr #(
+      .BUILD(BUILD),
+      .LANES(LANES)
+  ) u_link_mgr (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_link_en(reg_link_en),
+      .reg_retrain(reg_retrain),
+      .rt_retrain_req(rt_retrain_req),
+      .phy_rx_lock(phy_rx_lock),
+      .lrx_blk_lock(lrx_blk_lock),
+      .lrx_mf_lock(lrx_mf_lock),
+      .lrx_scr_bad(lrx_scr_bad),
+      .lrx_diag_valid(lrx_diag_valid),
+      .lrx_diag_fields(lrx_diag_fields),
+      .ltx_take_nxt(ltx_take_nxt),
+      .ltx_mf_start_nxt(ltx_mf_start_nxt),
+      .dsk_aligned(dsk_aligned),
+      .dsk_ev_align_loss(dsk_ev_align_loss),
+      .lm_link_up(lm_link_up),
+      .lm_tx_map8(lm_tx_map8),
+      .lm_tx_lanes(lm_tx_lanes),
+      .lm_rx_map8(lm_rx_map8),
+      .lm_rx_lanes(lm_rx_lanes),
+      .lm_dsk_en(lm_dsk_en),
+      .lm_diag_fields(lm_diag_fields),
+      .lm_retry_freeze(lm_retry_freeze),
+      .lm_peer_reset(lm_peer_reset),
+      .lm_link_state(lm_link_state),
+      .lm_peer_state(lm_peer_state),
+      .lm_link_fail(lm_link_fail),
+      .lm_epoch(lm_epoch),
+      .lm_peer_epoch(lm_peer_epoch),
+      .lm_rx_health(lm_rx_health),
+      .lm_peer_health(lm_peer_health),
+      .lm_ev_link_up(lm_ev_link_up),
+      .lm_ev_link_down(lm_ev_link_down),
+      .lm_ev_degrade(lm_ev_degrade),
+      .lm_ev_retrain(lm_ev_retrain),
+      .lm_ev_link_fail(lm_ev_link_fail),
+      .lm_ev_align_loss(lm_ev_align_loss)
+  );
+
+  // lanes
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      azd_lane_tx #(
+          .LANE(lane)
+      ) u_lane_tx (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_mf_len(reg_mf_len),
+          .lm_diag_fields(lm_diag_fields),
+          .map_lane_word(map_lane_word[lane*AZD_WORD_W+:AZD_WORD_W]),
+          .map_lane_ctrl(map_lane_ctrl[lane]),
+          .ltx_take_nxt(ltx_take_nxt_all[lane]),
+          .ltx_mf_start_nxt(ltx_mf_start_nxt_all[lane]),
+          .ltx_disparity(ltx_disparity[lane*AZD_DISP_W+:AZD_DISP_W]),
+          .phy_tx_data(phy_tx_data[lane*AZD_WORD_W+:AZD_WORD_W])
+      );
+
+      azd_lane_rx #(
+          .LANE(lane)
+      ) u_lane_rx (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .reg_mf_len(reg_mf_len),
+          .phy_rx_data(phy_rx_data[lane*AZD_WORD_W+:AZD_WORD_W]),
+          .phy_rx_lock(phy_rx_lock[lane]),
+          .lrx_valid(lrx_valid[lane]),
+          .lrx_word(lrx_word[lane*AZD_WORD_W+:AZD_WORD_W]),
+          .lrx_ctrl(lrx_ctrl[lane]),
+          .lrx_bad(lrx_bad[lane]),
+          .lrx_sync(lrx_sync[lane]),
+          .lrx_blk_lock(lrx_blk_lock[lane]),
+          .lrx_mf_lock(lrx_mf_lock[lane]),
+          .lrx_scr_bad(lrx_scr_bad[lane]),
+          .lrx_diag_valid(lrx_diag_valid[lane]),
+          .lrx_diag_fields(lrx_diag_fields[lane*AZD_DIAG_FIELDS_W+:AZD_DIAG_FIELDS_W]),
+          .lrx_ev_blk_loss(lrx_ev_blk_loss[lane]),
+          .lrx_ev_mf_loss(lrx_ev_mf_loss[lane]),
+          .lrx_ev_scr_bad(lrx_ev_scr_bad[lane]),
+          .lrx_ev_crc32(lrx_ev_crc32[lane]),
+          .lrx_ev_skip(lrx_ev_skip[lane]),
+          .lrx_ev_phy_loss(lrx_ev_phy_loss[lane])
+      );
+    end
+  endgenerate
+
+  azd_lane_map_tx #(
+      .LANES(LANES)
+  ) u_lane_map_tx (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .st_beat_data(st_beat_data),
+      .st_beat_ctrl(st_beat_ctrl),
+      .ltx_take_nxt(ltx_take_nxt),
+      .ltx_mf_start_nxt(ltx_mf_start_nxt),
+      .lm_tx_map8(lm_tx_map8),
+      .lm_tx_lanes(lm_tx_lanes),
+      .map_tx_adv(map_tx_adv),
+      .map_lane_word(map_lane_word),
+      .map_lane_ctrl(map_lane_ctrl)
+  );
+
+  azd_deskew #(
+      .LANES(LANES)
+  ) u_deskew (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .lrx_valid(lrx_valid),
+      .lrx_word(lrx_word),
+      .lrx_ctrl(lrx_ctrl),
+      .lrx_bad(lrx_bad),
+      .lrx_sync(lrx_sync),
+      .lm_rx_map8(lm_rx_map8),
+      .lm_rx_lanes(lm_rx_lanes),
+      .lm_dsk_en(lm_dsk_en),
+      .dsk_valid(dsk_valid),
+      .dsk_data(dsk_data),
+      .dsk_ctrl(dsk_ctrl),
+      .dsk_bad(dsk_bad),
+      .dsk_aligned(dsk_aligned),
+      .dsk_ev_align_loss(dsk_ev_align_loss)
+  );
+
+  // transmit front end
+  azd_tx_queue #(
+      .SLICE(0)
+  ) u_tx_queue0 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .s_axis_tvalid(s0_axis_tvalid),
+      .s_axis_tready(s0_axis_tready),
+      .s_axis_tdata(s0_axis_tdata),
+      .s_axis_tkeep(s0_axis_tkeep),
+      .s_axis_tlast(s0_axis_tlast),
+      .s_axis_tdest(s0_axis_tdest),
+      .txq_chan_space(s0_chan_space),
+      .txq_rec_bytes(txq0_rec_bytes),
+      .txq_rec_end(txq0_rec_end),
+      .txq_rec_sop(txq0_rec_sop),
+      .sch_take_valid(sch0_take_valid),
+      .sch_take_chan(sch0_take_chan),
+      .sch_take_bytes(sch0_take_bytes),
+      .sch_take_last(sch0_take_last),
+      .sch_rd_valid(sch0_rd_valid),
+      .sch_rd_chan(sch0_rd_chan),
+      .sch_rd_words(sch0_rd_words),
+      .txq_rd_valid(txq0_rd_valid),
+      .txq_rd_data(txq0_rd_data),
+      .txq_rd_start(txq0_rd_start)
+  );
+
+  azd_tx_queue #(
+      .SLICE(1)
+  ) u_tx_queue1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .s_axis_tvalid(s1_axis_tvalid),
+      .s_axis_tready(s1_axis_tready),
+      .s_axis_tdata(s1_axis_tdata),
+      .s_axis_tkeep(s1_axis_tkeep),
+      .s_axis_tlast(s1_axis_tlast),
+      .s_axis_tdest(s1_axis_tdest),
+      .txq_chan_space(s1_chan_space),
+      .txq_rec_bytes(txq1_rec_bytes),
+      .txq_rec_end(txq1_rec_end),
+      .txq_rec_sop(txq1_rec_sop),
+      .sch_take_valid(sch1_take_valid),
+      .sch_take_chan(sch1_take_chan),
+      .sch_take_bytes(sch1_take_bytes),
+      .sch_take_last(sch1_take_last),
+      .sch_rd_valid(sch1_rd_valid),
+      .sch_rd_chan(sch1_rd_chan),
+      .sch_rd_words(sch1_rd_words),
+      .txq_rd_valid(txq1_rd_valid),
+      .txq_rd_data(txq1_rd_data),
+      .txq_rd_start(txq1_rd_start)
+  );
+
+  // protocol sources are idle until the tunnel and doorbell units are present
+  azd_tx_sched u_tx_sched (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_burst_max(reg_burst_max),
+      .reg_burst_min(reg_burst_min),
+      .reg_burst_min_en(reg_burst_min_en),
+      .reg_quantum(reg_quantum),
+      .fc_xon(fc_xon),
+      .txq0_rec_bytes(txq0_rec_bytes),
+      .txq0_rec_end(txq0_rec_end),
+      .txq0_rec_sop(txq0_rec_sop),
+      .txq1_rec_bytes(txq1_rec_bytes),
+      .txq1_rec_end(txq1_rec_end),
+      .txq1_rec_sop(txq1_rec_sop),
+      .sch0_take_valid(sch0_take_valid),
+      .sch0_take_chan(sch0_take_chan),
+      .sch0_take_bytes(sch0_take_bytes),
+      .sch0_take_last(sch0_take_last),
+      .sch1_take_valid(sch1_take_valid),
+      .sch1_take_chan(sch1_take_chan),
+      .sch1_take_bytes(sch1_take_bytes),
+      .sch1_take_last(sch1_take_last),
+      .sch0_rd_valid(sch0_rd_valid),
+      .sch0_rd_chan(sch0_rd_chan),
+      .sch0_rd_words(sch0_rd_words),
+      .sch1_rd_valid(sch1_rd_valid),
+      .sch1_rd_chan(sch1_rd_chan),
+      .sch1_rd_words(sch1_rd_words),
+      .txq0_rd_data(txq0_rd_data),
+      .txq0_rd_start(txq0_rd_start),
+      .txq1_rd_data(txq1_rd_data),
+      .txq1_rd_start(txq1_rd_start),
+      .axq_rec_bytes({REC_W{1'b0}}),
+      .axq_rec_end(1'b0),
+      .axq_rec_sop(1'b0),
+      .sch_axq_take_valid(),
+      .sch_axq_take_bytes(),
+      .sch_axq_take_last(),
+      .sch_axq_rd_valid(),
+      .sch_axq_rd_words(),
+      .axq_rd_data({AZD_BEAT_W{1'b0}}),
+      .axc_rec_bytes({REC_W{1'b0}}),
+      .axc_rec_end(1'b0),
+      .axc_rec_sop(1'b0),
+      .sch_axc_take_valid(),
+      .sch_axc_take_bytes(),
+      .sch_axc_take_last(),
+      .sch_axc_rd_valid(),
+      .sch_axc_rd_words(),
+      .axc_rd_data({AZD_BEAT_W{1'b0}}),
+      .sch_ck_valid(sch_ck_valid),
+      .sch_ck_data(sch_ck_data),
+      .sch_ck_start(sch_ck_start),
+      .sch_ck_words(sch_ck_words),
+      .sch_ck_sop(sch_ck_sop),
+      .sch_ck_last(sch_ck_last),
+      .sch_ck_eop(sch_ck_eop),
+      .sch_ck_eopb(sch_ck_eopb),
+      .sch_ck_chan(sch_ck_chan),
+      .pk_ck_pop(pk_ck_pop),
+      .pk_done_words(pk_done_words)
+  );
+
+  azd_burst_pack u_burst_pack (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .reg_burst_short(reg_burst_short),
+      .fc_xon_msg(fc_xon[AZD_CH_MSG]),
+      .sch_ck_valid(sch_ck_valid),
+      .sch_ck_data(sch_ck_data),
+      .sch_ck_start(sch_ck_start),
+      .sch_ck_words(sch_ck_words),
+      .sch_ck_sop(sch_ck_sop),
+      .sch_ck_last(sch_ck_last),
+      .sch_ck_eop(sch_ck_eop),
+      .sch_ck_eopb(sch_ck_eopb),
+      .sch_ck_chan(sch_ck_chan),
+      .pk_ck_pop(pk_ck_pop),
+      .pk_done_words(pk_done_words),
+      .mg_tx_valid(1'b0),
+      .mg_tx_data({AZD_DB_W{1'b0}}),
+      .pk_mg_ready(pk_mg_ready),
+      .map_tx_adv(map_tx_adv),
+      .rt_pk_hold(rt_pk_hold),
+      .pk_beat_data(pk_beat_data),
+      .pk_beat_ctrl(pk_beat_ctrl),
+      .pk_beat_empty(pk_beat_empty)
+  );
+
+  // retry
+  generate
+    if (D2D != 0) begin : g_retry
+      // retry units to be wired here
+    end else begin : g_no_retry
+      assign rt_pk_hold = 1'b0;
+      assign rt_beat_data = pk_beat_data;
+      assign rt_beat_ctrl = pk_beat_ctrl;
+      assign rt_beat_link = 1'b0;
+      assign rt_beat_seq = {AZD_SEQ_W{1'b0}};
+      assign rr_ack_seq = {AZD_SEQ_W{1'b0}};
+      assign rt_retrain_req = 1'b0;
+      assign rt_attempts = 4'd0;
+      assign rt_ev_replay = 1'b0;
+      assign rt_ev_ack_timeout = 1'b0;
+      assign rr_ev_seq_gap = 1'b0;
+      assign rr_valid = pc_valid;
+      assign rr_data = pc_data;
+      assign rr_ctrl = pc_ctrl;
+      assign rr_good = pc_good;
+      assign rr_bad = pc_bad;
+      assign rr_seq = {AZD_SEQ_W{1'b0}};
+      assign rr_first = {AZD_POS_W{1'b0}};
+      assign rr_resume = 1'b0;
+      assign rr_abort = 1'b0;
+    end
+  endgenerate
+
+  azd_ctrl_stamp #(
+      .BUILD(BUILD)
+  ) u_ctrl_stamp (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .map_tx_adv(map_tx_adv),
+      .lm_link_up(lm_link_up),
+      .rt_beat_data(rt_beat_data),
+      .rt_beat_ctrl(rt_beat_ctrl),
+      .rt_beat_link(rt_beat_link),
+      .rt_beat_seq(rt_beat_seq),
+      .fc_tx_cal(fc_tx_cal),
+      .rr_ack_seq(rr_ack_seq),
+      .st_beat_data(st_beat_data),
+      .st_beat_ctrl(st_beat_ctrl)
+  );
+
+  // receive
+  azd_rx_parse u_rx_parse (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .lm_link_up(lm_link_up),
+      .dsk_valid(dsk_valid),
+      .dsk_data(dsk_data),
+      .dsk_ctrl(dsk_ctrl),
+      .dsk_bad(dsk_bad),
+      .pc_valid(pc_valid),
+      .pc_data(pc_data),
+      .pc_ctrl(pc_ctrl),
+      .pc_good(pc_good),
+      .pc_bad(pc_bad),
+      .pc_link(pc_link),
+      .pc_link_type(pc_link_type),
+      .pc_link_seq(pc_link_seq),
+      .pc_link_id(pc_link_id),
+      .pc_seq_valid(pc_seq_valid),
+      .pc_seq(pc_seq),
+      .pc_ack_valid(pc_ack_valid),
+      .pc_ack(pc_ack),
+      .pc_ev_crc24(pc_ev_crc24),
+      .pc_ev_framing(pc_ev_framing),
+      .pc_ev_unknown(pc_ev_unknown)
+  );
+
+  azd_rx_commit #(
+      .BUILD(BUILD)
+  ) u_rx_commit (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .rr_valid(rr_valid),
+      .rr_data(rr_data),
+      .rr_ctrl(rr_ctrl),
+      .rr_good(rr_good),
+      .rr_bad(rr_bad),
+      .rr_seq(rr_seq),
+      .rr_first(rr_first),
+      .rr_resume(rr_resume),
+      .rr_abort(rr_abort),
+      .rs_room(rs_room),
+      .cw_valid(cw_valid),
+      .cw_data(cw_data),
+      .cw_seg_v(cw_seg_v),
+      .cw_seg_ch(cw_seg_ch),
+      .cw_seg_lo(cw_seg_lo),
+      .cw_seg_n(cw_seg_n),
+      .cw_seg_first(cw_seg_first),
+      .cw_seg_sop(cw_seg_sop),
+      .cw_seg_last(cw_seg_last),
+      .cw_seg_eop(cw_seg_eop),
+      .cw_seg_bytes(cw_seg_bytes),
+      .cw_seg_err(cw_seg_err),
+      .cw_abort(cw_abort),
+      .cm_commit_seq(cm_commit_seq),
+      .cm_commit_pos(cm_commit_pos),
+      .cm_rollback(cm_rollback),
+      .cm_guard(cm_guard)
+  );
+
+  azd_rx_reasm #(
+      .SLICE(0)
+  ) u_rx_reasm0 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cw_valid(cw_valid),
+      .cw_data(cw_data),
+      .cw_seg_v(cw_seg_v),
+      .cw_seg_ch(cw_seg_ch),
+      .cw_seg_lo(cw_seg_lo),
+      .cw_seg_n(cw_seg_n),
+      .cw_seg_first(cw_seg_first),
+      .cw_seg_sop(cw_seg_sop),
+      .cw_seg_last(cw_seg_last),
+      .cw_seg_eop(cw_seg_eop),
+      .cw_seg_bytes(cw_seg_bytes),
+      .cw_seg_err(cw_seg_err),
+      .cw_abort(cw_abort),
+      .rs_room(rs_room[0]),
+      .rs_pool_used(rs_pool_used[0*POOL_W+:POOL_W]),
+      .rs_ch_words(rs_ch_words[0*AZD_SLICE_CHANNELS*CHW_W+:AZD_SLICE_CHANNELS*CHW_W]),
+      .chan_ready(m0_chan_ready),
+      .m_axis_tvalid(m0_axis_tvalid),
+      .m_axis_tready(m0_axis_tready),
+      .m_axis_tdata(m0_axis_tdata),
+      .m_axis_tkeep(m0_axis_tkeep),
+      .m_axis_tlast(m0_axis_tlast),
+      .m_axis_tdest(m0_axis_tdest),
+      .m_axis_tuser(m0_axis_tuser),
+      .rs_ev_rx_pkt(rs_ev_rx_pkt[0]),
+      .rs_ev_err_pkt(rs_ev_err_pkt[0])
+  );
+
+  azd_rx_reasm #(
+      .SLICE(1)
+  ) u_rx_reasm1 (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .cw_valid(cw_valid),
+      .cw_data(cw_data),
+      .cw_seg_v(cw_seg_v),
+      .cw_seg_ch(cw_seg_ch),
+      .cw_seg_lo(cw_seg_lo),
+      .cw_seg_n(cw_seg_n),
+      .cw_seg_first(cw_seg_first),
+      .cw_seg_sop(cw_seg_sop),
+      .cw_seg_last(cw_seg_last),
+      .cw_seg_eop(cw_seg_eop),
+      .cw_seg_bytes(cw_seg_bytes),
+      .cw_seg_err(cw_seg_err),
+      .cw_abort(cw_abort),
+      .rs_room(rs_room[1]),
+      .rs_pool_used(rs_pool_used[1*POOL_W+:POOL_W]),
+      .rs_ch_words(rs_ch_words[1*AZD_SLICE_CHANNELS*CHW_W+:AZD_SLICE_CHANNELS*CHW_W]),
+      .chan_ready(m1_chan_ready),
+      .m_axis_tvalid(m1_axis_tvalid),
+      .m_axis_tready(m1_axis_tready),
+      .m_axis_tdata(m1_axis_tdata),
+      .m_axis_tkeep(m1_axis_tkeep),
+      .m_axis_tlast(m1_axis_tlast),
+      .m_axis_tdest(m1_axis_tdest),
+      .m_axis_tuser(m1_axis_tuser),
+      .rs_ev_rx_pkt(rs_ev_rx_pkt[1]),
+      .rs_ev_err_pkt(rs_ev_err_pkt[1])
+  );
+
+  // flow control
+  azd_fc #(
+      .BUILD(BUILD)
+  ) u_fc (
+      .clk(clk),
+      .rst_n(core_rst_n),
+      .lm_link_up(lm_link_up),
+      .reg_pool_xoff(reg_pool_xoff),
+      .reg_pool_xon(reg_pool_xon),
+      .reg_share_limit(reg_share_limit),
+      .reg_proto_xoff(reg_proto_xoff),
+      .reg_proto_xon(reg_proto_xon),
+      .reg_cal_timeout(reg_cal_timeout),
+      .rs_pool_used(rs_pool_used),
+      .rs_ch_words(rs_ch_words),
+      .cpl_req_words({PROTO_W{1'b0}}),
+      .msg_rx_words({PROTO_W{1'b0}}),
+      .pc_valid(pc_valid),
+      .pc_data(pc_data),
+      .pc_ctrl(pc_ctrl),
+      .pc_good(pc_good),
+      .pc_bad(pc_bad),
+      .ofr_cal_valid(ofr_cal_valid),
+      .ofr_cal(ofr_cal),
+      .ofr_cal_fail(ofr_cal_fail),
+      .fc_tx_cal(fc_tx_cal),
+      .fc_xon(fc_xon),
+      .fc_ev_cal_timeout(fc_ev_cal_timeout)
+  );
+
+  // out-of-band calendar to send: own receive state of the packet channels
+  assign oft_cal = fc_tx_cal[AZD_OOB_CAL_ENTRIES-1:0];
+
+endmodule
