@@ -12,10 +12,11 @@ BUILDS := d2d
 
 all: lint elab test
 
+# -Wno-UNUSEDPARAM: the shared include files declare constants that a module may not use
 lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint $$b: verilator"; \
-	  verilator --lint-only -Wall $(RTL_INC) -f rtl/$$b.f --top-module azd_$${b}_top; \
+	  verilator --lint-only -Wall -Wno-UNUSEDPARAM $(RTL_INC) -f rtl/$$b.f --top-module azd_$${b}_top; \
 	  echo "lint $$b: slang"; \
 	  slang -q $(RTL_INC) -f rtl/$$b.f --top azd_$${b}_top; \
 	  echo "lint $$b: iverilog -g2005"; \
@@ -43,3 +44,22 @@ clean:
 
 # the continuous-integration set, as named in the README
 ci: lint elab test
+
+# synthesis and layout on ASAP7 through the OpenROAD flow ($(FLOW_HOME)), outside the per-landing set
+SYN_TOP ?= azd_d2d_top
+PNR_UNITS ?= azd_lane_tx
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYN_REPORTS = $(CURDIR)/build/syn/reports/asap7
+
+.PHONY: synth pnr
+synth:
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) synth
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+	@head -1 $(SYN_REPORTS)/$(SYN_TOP)/base/synth_timing.txt | grep -v "slack -"
+
+pnr:
+	@set -e; for u in $(PNR_UNITS); do \
+	  $(ORFS) DESIGN_NAME=$$u FLOW_VARIANT=pnr NUM_CORES=4 finish; \
+	  $(ORFS) DESIGN_NAME=$$u FLOW_VARIANT=pnr run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl; \
+	  tail -1 $(SYN_REPORTS)/$$u/pnr/pnr_signoff.txt | grep -q PASS; \
+	done
