@@ -15,7 +15,8 @@ module azd_deskew_chk #(
     input logic dsk_aligned,
     input logic dsk_valid,
     input logic dsk_ev_align_loss,
-    input logic dsk_flush_all
+    input logic dsk_flush_all,
+    input logic dsk_hunt_fail
 );
 
   wire sync_any = |(dsk_rd_sync & dsk_cur_active);
@@ -69,9 +70,11 @@ module azd_deskew_chk #(
 
   // events and beats only around alignment
   a_loss_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) dsk_ev_align_loss |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) dsk_ev_align_loss |-> !dsk_aligned && ($past(
       dsk_aligned
-  ) && !dsk_aligned);
+  ) || $past(
+      dsk_hunt_fail
+  )));
   a_valid_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) dsk_valid |-> $past(dsk_aligned));
 
@@ -99,5 +102,6 @@ bind azd_deskew azd_deskew_chk #(
     .dsk_aligned      (dsk_aligned),
     .dsk_valid        (dsk_valid),
     .dsk_ev_align_loss(dsk_ev_align_loss),
-    .dsk_flush_all    (dsk_flush_all)
+    .dsk_flush_all    (dsk_flush_all),
+    .dsk_hunt_fail    (dsk_hunt_fail)
 );

@@ -53,7 +53,7 @@ module azd_lane_rx_chk #(
   else $error("lane %0d: block lock kept without phy lock", LANE);
 
   a_lock_after_good_run :
-  assert property ($rose(blk_locked) |-> $past(blk_good) == GoodLast)
+  assert property ($rose(blk_locked) |-> $past(blk_good) == 7'(GoodLast))
   else $error("lane %0d: block lock without 64 good headers", LANE);
 
   a_slip_unlocked :

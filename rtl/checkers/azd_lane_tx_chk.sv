@@ -19,7 +19,15 @@ module azd_lane_tx_chk (
 
   // running disparity
   a_disparity_bound :
-  assert property ($signed(disparity) <= DispBound && $signed(disparity) >= -DispBound);
+  assert property ($signed(
+      disparity
+  ) <= $signed(
+      9'(DispBound)
+  ) && $signed(
+      disparity
+  ) >= -$signed(
+      9'(DispBound)
+  ));
 
   a_framing_valid :
   assert property (framing == 2'b01 || framing == 2'b10);

@@ -7,7 +7,6 @@ module azd_link_mgr_chk #(
     input logic lm_mf_tick,
     input logic lm_link_up,
     input logic lm_peer_ok,
-    input logic [1:0] lm_report,
     input logic lm_tx_map8,
     input logic [LANES-1:0] lm_tx_lanes,
     input logic lm_rx_map8,
@@ -19,18 +18,13 @@ module azd_link_mgr_chk #(
     input logic lm_peer_reset
 );
 
-  localparam logic [1:0] LSTATE_ALIGNED = 2'd1;
-  localparam logic [1:0] LSTATE_UP = 2'd2;
-
-  // the link is up only while both directions report aligned or up
+  // the link comes up only on a good word from an aligned peer that echoes the own epoch and map
   a_link_up :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_link_up |-> $past(
-      lm_peer_ok
-  ) && ($past(
-      lm_report
-  ) == LSTATE_ALIGNED || $past(
-      lm_report
-  ) == LSTATE_UP));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lm_link_up
+  ) |-> $past(
+      lm_peer_ok && lm_epoch_ok
+  ));
 
   // maps are whole maps
   a_tx_map :
@@ -89,7 +83,6 @@ bind azd_link_mgr azd_link_mgr_chk #(
     .lm_mf_tick   (lm_mf_tick),
     .lm_link_up   (lm_link_up),
     .lm_peer_ok   (lm_peer_ok),
-    .lm_report    (lm_report),
     .lm_tx_map8   (lm_tx_map8),
     .lm_tx_lanes  (lm_tx_lanes),
     .lm_rx_map8   (lm_rx_map8),

@@ -1,0 +1,433 @@
+module azd_rx_commit (
+    clk,
+    rst_n,
+    rr_valid,
+    rr_data,
+    rr_ctrl,
+    rr_good,
+    rr_bad,
+    rr_seq,
+    rr_first,
+    rr_resume,
+    rr_abort,
+    rs_room,
+    cw_valid,
+    cw_data,
+    cw_seg_v,
+    cw_seg_ch,
+    cw_seg_lo,
+    cw_seg_n,
+    cw_seg_first,
+    cw_seg_sop,
+    cw_seg_last,
+    cw_seg_eop,
+    cw_seg_bytes,
+    cw_seg_err,
+    cw_abort,
+    cm_commit_seq,
+    cm_commit_pos,
+    cm_rollback,
+    cm_guard
+);
+
+  `include "azd_defs.vh"
+  `include "azd_link.vh"
+
+  parameter integer BUILD = AZD_BUILD_D2D;
+
+  localparam integer WORDS = AZD_BEAT_WORDS;
+  localparam integer SLOTS = 3;
+  localparam integer EOPF_W = AZD_CW_EOPF_HI - AZD_CW_EOPF_LO + 1;
+  localparam integer N_W = AZD_POS_W + 1;
+  localparam integer BYTES_W = 3;
+  localparam integer DEPTH = 8;
+  localparam integer PTR_W = 3;
+  localparam integer PEND_MAX = 6;
+  localparam integer PEND_W = 3;
+
+  // segment record
+  localparam integer SEG_V = 0;
+  localparam integer SEG_CH = 1;
+  localparam integer SEG_LO = SEG_CH + AZD_CH_W;
+  localparam integer SEG_N = SEG_LO + AZD_POS_W;
+  localparam integer SEG_FIRST = SEG_N + N_W;
+  localparam integer SEG_SOP = SEG_FIRST + 1;
+  localparam integer SEG_LAST = SEG_SOP + 1;
+  localparam integer SEG_EOP = SEG_LAST + 1;
+  localparam integer SEG_BYTES = SEG_EOP + 1;
+  localparam integer SEG_ERR = SEG_BYTES + BYTES_W;
+  localparam integer SEG_W = SEG_ERR + 1;
+
+  // burst state record
+  localparam integer BST_OPEN = 0;
+  localparam integer BST_CH = 1;
+  localparam integer BST_SOP = BST_CH + AZD_CH_W;
+  localparam integer BST_STARTED = BST_SOP + 1;
+  localparam integer BST_W = BST_STARTED + 1;
+
+  // held beat record, the data itself waits in the ram
+  localparam integer ENT_SEG = 0;
+  localparam integer ENT_TAIL = ENT_SEG + SLOTS * SEG_W;
+  localparam integer ENT_USE = ENT_TAIL + SLOTS;
+  localparam integer ENT_ABORT = ENT_USE + SLOTS * AZD_SLICES;
+  localparam integer ENT_SEQ = ENT_ABORT + 1;
+  localparam integer ENT_STATE = ENT_SEQ + AZD_SEQ_W;
+  localparam integer ENT_W = ENT_STATE + BST_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire rr_valid;
+  input wire [AZD_BEAT_W-1:0] rr_data;
+  input wire [WORDS-1:0] rr_ctrl;
+  input wire [WORDS-1:0] rr_good;
+  input wire [WORDS-1:0] rr_bad;
+  input wire [AZD_SEQ_W-1:0] rr_seq;
+  input wire [AZD_POS_W-1:0] rr_first;
+  input wire rr_resume;
+  input wire rr_abort;
+  input wire [AZD_SLICES-1:0] rs_room;
+  output reg cw_valid;
+  output wire [AZD_BEAT_W-1:0] cw_data;
+  output reg [SLOTS-1:0] cw_seg_v;
+  output reg [SLOTS*AZD_CH_W-1:0] cw_seg_ch;
+  output reg [SLOTS*AZD_POS_W-1:0] cw_seg_lo;
+  output reg [SLOTS*N_W-1:0] cw_seg_n;
+  output reg [SLOTS-1:0] cw_seg_first;
+  output reg [SLOTS-1:0] cw_seg_sop;
+  output reg [SLOTS-1:0] cw_seg_last;
+  output reg [SLOTS-1:0] cw_seg_eop;
+  output reg [SLOTS*BYTES_W-1:0] cw_seg_bytes;
+  output reg [SLOTS-1:0] cw_seg_err;
+  output reg cw_abort;
+  output reg [AZD_SEQ_W-1:0] cm_commit_seq;
+  output wire [AZD_POS_W-1:0] cm_commit_pos;
+  output reg cm_rollback;
+  output reg cm_guard;
+
+  // positions and fields of the beat, independent of the burst state
+  wire cs_valid;
+  wire cs_abort;
+  wire cs_resume;
+  wire [AZD_SEQ_W-1:0] cs_seq;
+  wire [AZD_POS_W-1:0] cs_first;
+  wire [AZD_BEAT_W-1:0] cs_data;
+  wire cs_err;
+  wire cs_data0;
+  wire [SLOTS-1:0] cs_closed;
+  wire [SLOTS*AZD_POS_W-1:0] cs_close_pos;
+  wire [SLOTS*EOPF_W-1:0] cs_close_eopf;
+  wire [SLOTS-1:1] cs_open;
+  wire [SLOTS*AZD_POS_W-1:AZD_POS_W] cs_open_pos;
+  wire [SLOTS*AZD_CH_W-1:AZD_CH_W] cs_open_ch;
+  wire [SLOTS-1:1] cs_open_sop;
+
+  azd_rx_commit_scan u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rr_valid(rr_valid),
+      .rr_data(rr_data),
+      .rr_ctrl(rr_ctrl),
+      .rr_good(rr_good),
+      .rr_bad(rr_bad),
+      .rr_seq(rr_seq),
+      .rr_first(rr_first),
+      .rr_resume(rr_resume),
+      .rr_abort(rr_abort),
+      .cs_valid(cs_valid),
+      .cs_abort(cs_abort),
+      .cs_resume(cs_resume),
+      .cs_seq(cs_seq),
+      .cs_first(cs_first),
+      .cs_data(cs_data),
+      .cs_err(cs_err),
+      .cs_data0(cs_data0),
+      .cs_closed(cs_closed),
+      .cs_close_pos(cs_close_pos),
+      .cs_close_eopf(cs_close_eopf),
+      .cs_open(cs_open),
+      .cs_open_pos(cs_open_pos),
+      .cs_open_ch(cs_open_ch),
+      .cs_open_sop(cs_open_sop)
+  );
+
+  // hold buffer state
+  reg [PTR_W-1:0] cm_head;
+  reg [PTR_W-1:0] cm_tail;
+  reg [PTR_W:0] cm_count;
+  reg [DEPTH-1:0] cm_pend;
+  reg [DEPTH-1:0] cm_strip;
+  reg [PEND_W-1:0] cm_pend_count;
+  reg [DEPTH*ENT_W-1:0] cm_entry;
+  reg cm_waiting;
+  reg [BST_W-1:0] cm_spec_state;
+  reg [BST_W-1:0] cm_done_state;
+
+  // emission of the oldest held beat
+  wire [ENT_W-1:0] cm_head_entry = cm_entry[cm_head*ENT_W+:ENT_W];
+  wire cm_head_ready = (cm_count != 0) && !cm_pend[cm_head];
+  reg [SLOTS-1:0] cm_blocked;
+  integer k;
+
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1)
+    cm_blocked[k] = |(cm_head_entry[ENT_USE+k*AZD_SLICES+:AZD_SLICES] & ~rs_room);
+  end
+
+  wire cm_guard_hit = cm_head_ready && (|cm_blocked);
+  wire cm_guard_roll = (BUILD != AZD_BUILD_C2C) && cm_guard_hit;
+  wire cm_take_resume = cs_valid && cs_resume && !cs_abort;
+  wire cm_emit = cm_head_ready && !cm_guard_roll && !cm_take_resume;
+
+  // burst state at the start of the beat
+  wire cm_accept = cs_valid && !cs_abort && (!cm_waiting || cs_resume);
+  wire [BST_W-1:0] cm_state = cs_resume ? cm_done_state : cm_spec_state;
+  wire cm_open0 = cm_state[BST_OPEN];
+
+  // segment bounds
+  reg [N_W-1:0] cm_lo[0:SLOTS-1];
+  reg [N_W-1:0] cm_hi[0:SLOTS-1];
+  reg [N_W-1:0] cm_n[0:SLOTS-1];
+  reg [SLOTS-1:0] cm_present;
+  reg [SLOTS-1:0] cm_nonempty;
+  reg [SLOTS-1:0] cm_tail_slot;
+  reg [SLOTS*SEG_W-1:0] cm_segs;
+  reg [SLOTS*AZD_SLICES-1:0] cm_use;
+  reg [EOPF_W-1:0] cm_eopf;
+  reg [AZD_CH_W-1:0] cm_seg_ch;
+  reg [SLOTS-1:0] cm_seg_v;
+  reg [BST_W-1:0] cm_end_state;
+  reg cm_tail_new;
+
+  always @* begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (k == 0) begin
+        cm_lo[k] = {1'b0, cs_first};
+        cm_present[k] = cm_open0;
+      end else begin
+        cm_lo[k] = {1'b0, cs_open_pos[k*AZD_POS_W+:AZD_POS_W]} + 1'b1;
+        cm_present[k] = cs_open[k];
+      end
+      cm_hi[k] = cs_closed[k] ? {1'b0, cs_close_pos[k*AZD_POS_W+:AZD_POS_W]} : WORDS[N_W-1:0];
+      cm_n[k] = cm_hi[k] - cm_lo[k];
+      cm_nonempty[k] = cm_n[k] != {N_W{1'b0}};
+    end
+
+    // the last burst still open at the end of the beat holds the undecided words
+    cm_tail_slot = {SLOTS{1'b0}};
+    if (cs_open[2]) cm_tail_slot[2] = !cs_closed[2];
+    else if (cs_open[1]) cm_tail_slot[1] = !cs_closed[1];
+    else cm_tail_slot[0] = cm_open0 && !cs_closed[0];
+    cm_tail_new = !cs_err && (|(cm_tail_slot & cm_nonempty));
+
+    // a segment carries words or the closing of its burst, and after an error only what was closed
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      cm_seg_v[k] = cm_present[k] && (cm_nonempty[k] || cs_closed[k]) && (!cs_err || cs_closed[k]);
+      cm_eopf = cs_close_eopf[k*EOPF_W+:EOPF_W];
+      cm_seg_ch = (k == 0) ? cm_state[BST_CH+:AZD_CH_W] : cs_open_ch[k*AZD_CH_W+:AZD_CH_W];
+      cm_segs[k*SEG_W+SEG_V] = cm_seg_v[k];
+      cm_segs[k*SEG_W+SEG_CH+:AZD_CH_W] = cm_seg_ch;
+      cm_segs[k*SEG_W+SEG_LO+:AZD_POS_W] = cm_lo[k][AZD_POS_W-1:0];
+      cm_segs[k*SEG_W+SEG_N+:N_W] = cm_n[k];
+      cm_segs[k*SEG_W+SEG_FIRST] = (k != 0) || !cm_state[BST_STARTED];
+      cm_segs[k*SEG_W+SEG_SOP] = (k == 0) ? (cm_state[BST_SOP] && !cm_state[BST_STARTED]) :
+          cs_open_sop[k];
+      cm_segs[k*SEG_W+SEG_LAST] = cs_closed[k];
+      cm_segs[k*SEG_W+SEG_EOP] = cs_closed[k] && (cm_eopf[AZD_EOPF_EOP] || (cm_eopf == AZD_EOPF_ERR));
+      cm_segs[k*SEG_W+SEG_BYTES+:BYTES_W] = cm_eopf[AZD_EOPF_EOP] ? cm_eopf[BYTES_W-1:0] :
+          {BYTES_W{1'b0}};
+      cm_segs[k*SEG_W+SEG_ERR] = cs_closed[k] && (cm_eopf == AZD_EOPF_ERR);
+      // packet channels need a row in their slice, protocol channels have their own buffers
+      cm_use[k*AZD_SLICES+:AZD_SLICES] = {AZD_SLICES{cm_seg_v[k] && cm_nonempty[k] &&
+          (cm_seg_ch < AZD_PKT_CHANNELS[AZD_CH_W-1:0])}} &
+          (cm_seg_ch[0] ? 2'b10 : 2'b01);
+    end
+
+    // burst state at the end of the beat
+    cm_end_state = cm_state;
+    if (cs_open[2]) begin
+      cm_end_state[BST_OPEN] = !cs_closed[2];
+      cm_end_state[BST_CH+:AZD_CH_W] = cs_open_ch[2*AZD_CH_W+:AZD_CH_W];
+      cm_end_state[BST_SOP] = cs_open_sop[2];
+      cm_end_state[BST_STARTED] = cm_nonempty[2];
+    end else if (cs_open[1]) begin
+      cm_end_state[BST_OPEN] = !cs_closed[1];
+      cm_end_state[BST_CH+:AZD_CH_W] = cs_open_ch[AZD_CH_W+:AZD_CH_W];
+      cm_end_state[BST_SOP] = cs_open_sop[1];
+      cm_end_state[BST_STARTED] = cm_nonempty[1];
+    end else if (cs_closed[0]) cm_end_state[BST_OPEN] = 1'b0;
+    else if (cm_open0) cm_end_state[BST_STARTED] = cm_state[BST_STARTED] || cm_nonempty[0];
+    if (cs_err) cm_end_state[BST_OPEN] = 1'b0;
+  end
+
+  // errors: replay in D2D, delivery of the covered words and an abort in C2C
+  wire cm_orphan = cs_data0 && !cm_open0;
+  wire cm_overflow = cm_tail_new && !cs_closed[0] && (cm_pend_count >= PEND_MAX[PEND_W-1:0]);
+  wire cm_pend_new = cm_tail_new && !cm_overflow;
+  wire cm_fault = cm_accept && (cs_err || cm_overflow || (BUILD != AZD_BUILD_C2C && cm_orphan));
+  wire cm_error_roll = (BUILD != AZD_BUILD_C2C) && ((cs_abort && !cm_waiting) || cm_fault);
+  wire cm_roll = cm_error_roll || cm_guard_roll;
+  wire cm_write = cm_accept && !cm_roll;
+  wire cm_resolve = cm_write && cs_closed[0];
+  wire cm_discard = cm_write && !cs_closed[0] && cm_fault;
+
+  reg [ENT_W-1:0] cm_new_entry;
+  always @* begin
+    cm_new_entry = {ENT_W{1'b0}};
+    cm_new_entry[ENT_SEG+:SLOTS*SEG_W] = cm_segs;
+    cm_new_entry[ENT_TAIL+:SLOTS] = cm_tail_slot & {SLOTS{cm_pend_new}};
+    cm_new_entry[ENT_USE+:SLOTS*AZD_SLICES] = cm_use;
+    cm_new_entry[ENT_ABORT] = cm_fault;
+    cm_new_entry[ENT_SEQ+:AZD_SEQ_W] = cs_seq;
+    cm_new_entry[ENT_STATE+:BST_W] = cm_end_state;
+    if (cm_overflow) begin
+      cm_new_entry[ENT_STATE+BST_OPEN] = 1'b0;
+      cm_new_entry[ENT_SEG+:SLOTS*SEG_W] = {SLOTS * SEG_W{1'b0}};
+      cm_new_entry[ENT_USE+:SLOTS*AZD_SLICES] = {SLOTS * AZD_SLICES{1'b0}};
+      cm_new_entry[ENT_TAIL+:SLOTS] = {SLOTS{1'b0}};
+    end
+  end
+
+  // flush on rollback and on a resumed beat, which restarts from the commit point
+  wire cm_flush = cm_roll || cm_take_resume;
+  wire [PTR_W-1:0] cm_head_next = cm_head + {{PTR_W - 1{1'b0}}, cm_emit};
+  wire [PTR_W-1:0] cm_wr_addr = cm_flush ? cm_head_next : cm_tail;
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_head <= {PTR_W{1'b0}};
+      cm_tail <= {PTR_W{1'b0}};
+      cm_count <= {PTR_W + 1{1'b0}};
+      cm_pend <= {DEPTH{1'b0}};
+      cm_strip <= {DEPTH{1'b0}};
+      cm_pend_count <= {PEND_W{1'b0}};
+      cm_waiting <= 1'b0;
+      cm_spec_state <= {BST_W{1'b0}};
+      cm_done_state <= {BST_W{1'b0}};
+      cm_commit_seq <= {AZD_SEQ_W{1'b0}};
+      cm_rollback <= 1'b0;
+      cm_guard <= 1'b0;
+    end else begin
+      cm_rollback <= cm_roll;
+      cm_guard <= cm_guard_roll && !cm_error_roll;
+      if (cm_emit) begin
+        cm_commit_seq <= cm_head_entry[ENT_SEQ+:AZD_SEQ_W] + 1'b1;
+        cm_done_state <= cm_head_entry[ENT_STATE+:BST_W];
+      end
+      if (cm_roll) cm_waiting <= 1'b1;
+      else if (cm_write && cs_resume) cm_waiting <= 1'b0;
+
+      if (cm_write) cm_spec_state <= cm_new_entry[ENT_STATE+:BST_W];
+
+      // pending flags: the held beats after the last closing word
+      if (cm_flush) begin
+        cm_head <= cm_head_next;
+        cm_tail <= cm_head_next;
+        cm_count <= {{PTR_W{1'b0}}, cm_write};
+        cm_pend <= {DEPTH{1'b0}};
+        cm_pend_count <= {PEND_W{1'b0}};
+        if (cm_write) begin
+          cm_tail <= cm_head_next + 1'b1;
+          cm_pend[cm_head_next] <= cm_pend_new;
+          cm_strip[cm_head_next] <= 1'b0;
+          cm_pend_count <= {{PEND_W - 1{1'b0}}, cm_pend_new};
+        end
+      end else begin
+        cm_head  <= cm_head_next;
+        cm_count <= cm_count + {{PTR_W{1'b0}}, cm_write} - {{PTR_W{1'b0}}, cm_emit};
+        if (cm_resolve || cm_discard) begin
+          cm_pend <= {DEPTH{1'b0}};
+          cm_pend_count <= {PEND_W{1'b0}};
+          if (cm_discard) cm_strip <= cm_strip | cm_pend;
+        end
+        if (cm_write) begin
+          cm_tail <= cm_tail + 1'b1;
+          cm_pend[cm_tail] <= cm_pend_new;
+          cm_strip[cm_tail] <= 1'b0;
+          if (cm_pend_new) begin
+            if (cm_resolve) cm_pend_count <= {{PEND_W - 1{1'b0}}, 1'b1};
+            else cm_pend_count <= cm_pend_count + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cm_write) begin
+      for (e = 0; e < DEPTH; e = e + 1)
+      if (cm_wr_addr == e[PTR_W-1:0]) cm_entry[e*ENT_W+:ENT_W] <= cm_new_entry;
+    end
+  end
+
+  // two halves of 4096 bits each stay below the macro threshold of the ram wrapper, as an 8-deep
+  // buffer is far smaller in flops than in register-file tiles
+  localparam integer HOLD_PARTS = 2;
+  localparam integer HOLD_W = AZD_BEAT_W / HOLD_PARTS;
+  genvar h;
+  generate
+    for (h = 0; h < HOLD_PARTS; h = h + 1) begin : g_hold
+      azd_ram_1r1w #(
+          .DEPTH (DEPTH),
+          .WIDTH (HOLD_W),
+          .ADDR_W(PTR_W)
+      ) u_hold (
+          .clk(clk),
+          .wr_en(cm_write),
+          .wr_addr(cm_wr_addr),
+          .wr_data(cs_data[h*HOLD_W+:HOLD_W]),
+          .rd_en(cm_emit),
+          .rd_addr(cm_head),
+          .rd_data(cw_data[h*HOLD_W+:HOLD_W])
+      );
+    end
+  endgenerate
+
+  // commit bus, one cycle after the emission decision
+  reg [SLOTS*SEG_W-1:0] cm_out_segs;
+  reg cm_out_abort;
+
+  always @* begin
+    cm_out_segs  = cm_head_entry[ENT_SEG+:SLOTS*SEG_W];
+    cm_out_abort = cm_head_entry[ENT_ABORT];
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      // a discarded tail and, in C2C, segments that would overflow their slice are dropped
+      if ((cm_strip[cm_head] && cm_head_entry[ENT_TAIL+k]) ||
+          (BUILD == AZD_BUILD_C2C && cm_blocked[k]))
+        cm_out_segs[k*SEG_W+SEG_V] = 1'b0;
+    end
+    if (BUILD == AZD_BUILD_C2C && cm_guard_hit) cm_out_abort = 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_valid <= 1'b0;
+      cw_seg_v <= {SLOTS{1'b0}};
+      cw_abort <= 1'b0;
+    end else begin
+      cw_valid <= cm_emit;
+      for (k = 0; k < SLOTS; k = k + 1) cw_seg_v[k] <= cm_emit && cm_out_segs[k*SEG_W+SEG_V];
+      cw_abort <= cm_emit && cm_out_abort;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cm_emit) begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        cw_seg_ch[k*AZD_CH_W+:AZD_CH_W] <= cm_out_segs[k*SEG_W+SEG_CH+:AZD_CH_W];
+        cw_seg_lo[k*AZD_POS_W+:AZD_POS_W] <= cm_out_segs[k*SEG_W+SEG_LO+:AZD_POS_W];
+        cw_seg_n[k*N_W+:N_W] <= cm_out_segs[k*SEG_W+SEG_N+:N_W];
+        cw_seg_first[k] <= cm_out_segs[k*SEG_W+SEG_FIRST];
+        cw_seg_sop[k] <= cm_out_segs[k*SEG_W+SEG_SOP];
+        cw_seg_last[k] <= cm_out_segs[k*SEG_W+SEG_LAST];
+        cw_seg_eop[k] <= cm_out_segs[k*SEG_W+SEG_EOP];
+        cw_seg_bytes[k*BYTES_W+:BYTES_W] <= cm_out_segs[k*SEG_W+SEG_BYTES+:BYTES_W];
+        cw_seg_err[k] <= cm_out_segs[k*SEG_W+SEG_ERR];
+      end
+    end
+  end
+
+  // the commit point stays on beat boundaries, so a replay always resumes at word 0
+  assign cm_commit_pos = {AZD_POS_W{1'b0}};
+
+endmodule
