@@ -129,7 +129,7 @@ lrx_valid[i]          1      a word is presented on lane ``i``
 lrx_word[i]           64     descrambled, inversion removed
 lrx_ctrl[i]           1      framing bits were 10
 lrx_bad[i]            1      framing bits were 00 or 11
-lrx_sync[i]           1      the word is the sync word of a metaframe
+lrx_sync[i]           1      the word sits in the sync slot of a metaframe
 lrx_blk_lock[i]       1      block lock
 lrx_mf_lock[i]        1      metaframe lock
 lrx_scr_bad[i]        1      bad scrambler state
@@ -138,8 +138,12 @@ lrx_diag_fields[i]    26     diagnostic word bits [57:32]
 lrx_ev_*[i]           1      one-cycle events for the counters
 ====================  =====  ================================================
 
-Scrambler-state, skip and diagnostic words are not passed on. The sync word
-is passed with ``lrx_sync`` so that the deskew unit can align on it.
+Scrambler-state, skip and diagnostic words are not passed on. The word in
+the sync slot is passed with ``lrx_sync`` so that the deskew unit can align
+on it. While a lane is metaframe-locked the slot is positional, so a damaged
+sync word is still marked and the rows seen by the deskew unit never move.
+``lrx_blk_lock`` is delayed by two cycles so that ``lrx_valid`` and
+``lrx_mf_lock`` never outlast it.
 
 Receive beat bus
 ----------------
@@ -249,18 +253,30 @@ rs_ch_words[s]      384    words held per channel of slice ``s``, 12 bits each
 Link manager signals
 --------------------
 
+Lane-indexed signals are ``LANES`` wide, 16 in D2D and 8 in C2C.
+
 ==================  =====  ==================================================
 Signal              Width  Meaning
 ==================  =====  ==================================================
 lm_link_up          1      both directions aligned and in data state
 lm_tx_map8          1      the transmitter uses the 8-lane map
-lm_tx_lanes         16     lanes of that map
+lm_tx_lanes         LANES  lanes of that map
 lm_rx_map8          1      the receiver uses the 8-lane map
-lm_rx_lanes         16     lanes of that map
+lm_rx_lanes         LANES  lanes of that map
 lm_dsk_en           1      the deskew unit may align
 lm_diag_fields      26     fields for the diagnostic word
 lm_retry_freeze     1      freeze retry attempts and timeouts
 lm_peer_reset       1      one-cycle pulse on a new peer epoch
+lm_relock           1      one-cycle pulse on entering retrain; every lane
+                           receiver drops block lock
+lm_link_state       2      own link state as sent in the diagnostic word
+lm_peer_state       2      link state last received from the far side
+lm_link_fail        1      the link is down and cannot retrain
+lm_epoch            3      own reset epoch
+lm_peer_epoch       3      last epoch seen from the far side
+lm_rx_health        LANES  own receive lanes healthy
+lm_peer_health      LANES  far receiver's lane health
+lm_ev_*             1      one-cycle events for counters and interrupts
 rt_retrain_req      1      eight retry attempts without progress
 ==================  =====  ==================================================
 

@@ -105,8 +105,8 @@ module azd_deskew_lane (
       .rd_data(dsl_rd_entry)
   );
 
-  assign dsl_rd_word = dsl_rd_entry[AZD_WORD_W-1:0];
   wire [KIND_W-1:0] dsl_rd_kind = dsl_rd_entry[ENTRY_W-1:AZD_WORD_W];
+  assign dsl_rd_word = dsl_rd_entry[AZD_WORD_W-1:0];
   assign dsl_rd_ctrl = (dsl_rd_kind == KIND_CTRL);
   assign dsl_rd_bad  = (dsl_rd_kind == KIND_BAD);
   assign dsl_rd_sync = (dsl_rd_kind == KIND_SYNC);

@@ -41,7 +41,7 @@ module azd_lane_map_tx (
   wire [LANES*AZD_LANE_ID_W-1:0] map_pend_lidx;
   wire [LANES*AZD_LANE_ID_W-1:0] map_pend_psel_unused;
   wire map_pend_map8;
-  wire map_pend_tag_unused;
+  wire map_pend_valid;
   wire [CNT_W-1:0] map_pend_total_unused;
 
   azd_lane_order #(
@@ -51,12 +51,12 @@ module azd_lane_map_tx (
       .rst_n       (rst_n),
       .ord_lanes   (lm_tx_lanes),
       .ord_map8    (lm_tx_map8),
-      .ord_tag     (1'b0),
+      .ord_tag     (1'b1),
       .ord_active_q(map_pend_active),
       .ord_lidx_q  (map_pend_lidx),
       .ord_psel_q  (map_pend_psel_unused),
       .ord_map8_q  (map_pend_map8),
-      .ord_tag_q   (map_pend_tag_unused),
+      .ord_tag_q   (map_pend_valid),
       .ord_total_q (map_pend_total_unused)
   );
 
@@ -67,7 +67,8 @@ module azd_lane_map_tx (
   reg map_row_nxt;
   reg map_row_q;
 
-  wire map_switch = ltx_take_nxt && ltx_mf_start_nxt && !map_row_nxt;
+  // the order pipeline holds no map for two cycles after reset
+  wire map_switch = ltx_take_nxt && ltx_mf_start_nxt && !map_row_nxt && map_pend_valid;
   wire map_take_map8 = map_switch ? map_pend_map8 : map_cur_map8;
 
   wire [LANES*AZD_LANE_ID_W-1:0] map_full_lidx;

@@ -23,7 +23,12 @@ module azd_link_mgr (
     lm_diag_fields,
     lm_retry_freeze,
     lm_peer_reset,
+    lm_relock,
     lm_link_state,
+    lm_peer_state,
+    lm_link_fail,
+    lm_epoch,
+    lm_peer_epoch,
     lm_rx_health,
     lm_peer_health,
     lm_ev_link_up,
@@ -48,23 +53,26 @@ module azd_link_mgr (
   localparam DEGRADE_EN = (BUILD == AZD_BUILD_D2D) && (LANES > MAP8_LANES);
 
   // bring-up timing, in metaframes of the own transmitter unless noted
-  localparam integer SETTLE_MF = 8;
+  localparam integer SETTLE_MF = 16;
   localparam integer ALIGN_MF = 4;
   localparam integer DEGRADE_MF = 8;
   localparam integer TX_HOLD_MF = 2;
-  localparam integer MF_CNT_W = 4;
+  localparam integer MF_CNT_W = 5;
   localparam integer GRACE_CYCLES = 128;
   localparam integer GRACE_W = 8;
   localparam integer ORDER_DELAY = 3;
 
   // receive states
-  localparam [2:0] ST_DOWN = 3'd0;
-  localparam [2:0] ST_LOCK = 3'd1;
-  localparam [2:0] ST_DESKEW = 3'd2;
-  localparam [2:0] ST_ALIGNED = 3'd3;
-  localparam [2:0] ST_UP = 3'd4;
-  localparam [2:0] ST_DEGRADE = 3'd5;
-  localparam [2:0] ST_ALOSS = 3'd6;
+  localparam integer ST_W = 4;
+  localparam [ST_W-1:0] ST_OFF = 4'd0;
+  localparam [ST_W-1:0] ST_LOCK = 4'd1;
+  localparam [ST_W-1:0] ST_DESKEW = 4'd2;
+  localparam [ST_W-1:0] ST_EXCHANGE = 4'd3;
+  localparam [ST_W-1:0] ST_UP = 4'd4;
+  localparam [ST_W-1:0] ST_DEGRADE = 4'd5;
+  localparam [ST_W-1:0] ST_ALOSS = 4'd6;
+  localparam [ST_W-1:0] ST_RETRAIN = 4'd7;
+  localparam [ST_W-1:0] ST_FAIL = 4'd8;
 
   input wire clk;
   input wire rst_n;
@@ -90,7 +98,12 @@ module azd_link_mgr (
   output reg [AZD_DIAG_FIELDS_W-1:0] lm_diag_fields;
   output reg lm_retry_freeze;
   output reg lm_peer_reset;
+  output reg lm_relock;
   output reg [STATE_W-1:0] lm_link_state;
+  output reg [STATE_W-1:0] lm_peer_state;
+  output wire lm_link_fail;
+  output reg [AZD_EPOCH_W-1:0] lm_epoch;
+  output wire [AZD_EPOCH_W-1:0] lm_peer_epoch;
   output reg [LANES-1:0] lm_rx_health;
   output reg [LANES-1:0] lm_peer_health;
   output reg lm_ev_link_up;
@@ -152,16 +165,19 @@ module azd_link_mgr (
   // peer view
   reg lm_peer_v;
   reg lm_peer_fresh;
-  reg [STATE_W-1:0] lm_peer_state;
   reg lm_peer_req;
   reg lm_peer_echo;
   reg [AZD_EPOCH_W-1:0] lm_peer_echo_epoch;
   reg [AZD_EPOCH_W-1:0] lm_seen_epoch;
   reg lm_seen_ok;
-  reg [2:0] lm_state;
-  reg [2:0] lm_state_nxt;
+  reg [ST_W-1:0] lm_state;
+  reg [ST_W-1:0] lm_state_nxt;
 
-  wire lm_enter_lock = (lm_state != ST_LOCK) && (lm_state_nxt == ST_LOCK);
+  // status for the registers
+  assign lm_link_fail = (lm_state == ST_FAIL);
+  assign lm_peer_epoch = lm_seen_epoch;
+
+  wire lm_enter_lock;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,24 +293,25 @@ module azd_link_mgr (
   reg lm_req;
   reg [LANES-1:0] lm_req_lanes;
   reg lm_widen;
-  reg lm_was_up;
-  reg lm_fail_sent;
   reg lm_epoch_ok;
-  reg [AZD_EPOCH_W-1:0] lm_epoch;
   reg [MF_CNT_W-1:0] lm_mf_cnt;
-  reg [GRACE_W-1:0] lm_grace;
+  reg [GRACE_W-1:0] lm_cycles;
   reg [1:0] lm_order_wait;
 
   wire lm_active_bad = ((lm_rx_lanes & ~lm_rx_health) != {LANES{1'b0}});
   wire lm_req_bad = ((lm_req_lanes & ~lm_rx_health) != {LANES{1'b0}});
   wire lm_all_healthy = (lm_rx_health == lm_all_lanes);
   wire lm_low8_ok = (lm_healthy_total >= MAP8_LANES[CNT_W-1:0]);
+  wire lm_enough = DEGRADE_EN ? lm_low8_ok : lm_all_healthy;
   wire lm_caught_up = lm_peer_fresh && (!DEGRADE_EN || (lm_peer_echo == lm_req));
-  wire lm_peer_ok = lm_peer_fresh &&
-      ((lm_peer_state == AZD_LSTATE_ALIGNED) || (lm_peer_state == AZD_LSTATE_UP));
+  wire lm_peer_aligned = (lm_peer_state == AZD_LSTATE_ALIGNED) || (lm_peer_state == AZD_LSTATE_UP);
+  wire lm_peer_ok = lm_caught_up && lm_peer_aligned && (lm_peer_echo_epoch == lm_epoch);
   wire lm_settled = (lm_mf_cnt >= SETTLE_MF[MF_CNT_W-1:0]);
   wire lm_order_ready = (lm_order_wait == ORDER_DELAY[1:0]);
   wire lm_retrain_cmd = reg_retrain || rt_retrain_req;
+
+  // lane status seen on entering lock can still predate a relock, so lock decides after a dwell
+  wire lm_dwell_done = (lm_cycles == {GRACE_W{1'b1}});
 
   // decisions taken in the lock state
   reg lm_lock_go16;
@@ -308,15 +325,16 @@ module azd_link_mgr (
     lm_lock_drop_req = 1'b0;
     lm_lock_req8 = 1'b0;
     lm_lock_fail = 1'b0;
-    if ((lm_state == ST_LOCK) && lm_caught_up && lm_order_ready) begin
+    // the far side is needed to go on, not to give up
+    if ((lm_state == ST_LOCK) && lm_dwell_done && lm_order_ready) begin
       if (lm_req) begin
-        if (!lm_req_bad && !lm_widen) lm_lock_go8 = 1'b1;
-        else lm_lock_drop_req = 1'b1;
+        if (lm_req_bad || lm_widen) lm_lock_drop_req = 1'b1;
+        else lm_lock_go8 = lm_caught_up;
       end else if (lm_all_healthy) begin
-        lm_lock_go16 = 1'b1;
+        lm_lock_go16 = lm_caught_up;
       end else if (lm_settled) begin
-        if (DEGRADE_EN && lm_low8_ok) lm_lock_req8 = 1'b1;
-        else lm_lock_fail = !lm_fail_sent;
+        if (DEGRADE_EN && lm_low8_ok) lm_lock_req8 = lm_caught_up;
+        else lm_lock_fail = 1'b1;
       end
     end
   end
@@ -324,50 +342,61 @@ module azd_link_mgr (
   always @* begin
     lm_state_nxt = lm_state;
     case (lm_state)
-      ST_DOWN: if (reg_link_en) lm_state_nxt = ST_LOCK;
-      ST_LOCK: if (lm_lock_go16 || lm_lock_go8) lm_state_nxt = ST_DESKEW;
-      ST_DESKEW: begin
-        if (lm_active_bad || !lm_caught_up || (lm_mf_cnt == ALIGN_MF[MF_CNT_W-1:0]) || reg_retrain)
-          lm_state_nxt = ST_LOCK;
-        else if (dsk_aligned && lm_peer_v) lm_state_nxt = ST_ALIGNED;
+      ST_OFF: lm_state_nxt = ST_LOCK;
+      ST_LOCK: begin
+        if (lm_lock_go16 || lm_lock_go8) lm_state_nxt = ST_DESKEW;
+        else if (lm_lock_fail) lm_state_nxt = ST_FAIL;
       end
-      ST_ALIGNED: begin
-        if (lm_active_bad || !dsk_aligned || !lm_caught_up || reg_retrain) lm_state_nxt = ST_LOCK;
-        else if (lm_peer_ok) lm_state_nxt = ST_UP;
+      ST_FAIL: if (lm_order_ready && lm_enough) lm_state_nxt = ST_LOCK;
+      ST_DESKEW: begin
+        if (lm_active_bad || !lm_caught_up || lm_retrain_cmd || dsk_ev_align_loss ||
+            (lm_mf_cnt == ALIGN_MF[MF_CNT_W-1:0]))
+          lm_state_nxt = ST_RETRAIN;
+        else if (dsk_aligned) lm_state_nxt = ST_EXCHANGE;
+      end
+      ST_EXCHANGE: begin
+        if (lm_active_bad || !dsk_aligned || lm_retrain_cmd) lm_state_nxt = ST_RETRAIN;
+        else if (lm_epoch_ok && lm_peer_ok) lm_state_nxt = ST_UP;
       end
       ST_UP: begin
-        if (lm_active_bad) lm_state_nxt = (DEGRADE_EN && !lm_rx_map8) ? ST_DEGRADE : ST_LOCK;
+        if (lm_active_bad) lm_state_nxt = (DEGRADE_EN && !lm_rx_map8) ? ST_DEGRADE : ST_RETRAIN;
         else if (dsk_ev_align_loss || !dsk_aligned) lm_state_nxt = ST_ALOSS;
-        else if (lm_retrain_cmd || !lm_caught_up) lm_state_nxt = ST_LOCK;
+        else if (lm_retrain_cmd) lm_state_nxt = ST_RETRAIN;
+        else if (!lm_peer_ok) lm_state_nxt = ST_EXCHANGE;
       end
       ST_DEGRADE: begin
-        if (reg_retrain || (lm_mf_cnt == DEGRADE_MF[MF_CNT_W-1:0])) lm_state_nxt = ST_LOCK;
-        else if (lm_order_ready && !lm_req && !lm_low8_ok) lm_state_nxt = ST_LOCK;
-        else if (lm_req && lm_req_bad) lm_state_nxt = ST_LOCK;
+        if (lm_retrain_cmd || dsk_ev_align_loss || (lm_mf_cnt == DEGRADE_MF[MF_CNT_W-1:0]))
+          lm_state_nxt = ST_RETRAIN;
+        else if (lm_req ? lm_req_bad : (lm_order_ready && !lm_low8_ok)) lm_state_nxt = ST_RETRAIN;
         else if (lm_req && lm_dsk_en && dsk_aligned) lm_state_nxt = ST_UP;
       end
       ST_ALOSS: begin
-        if (lm_active_bad) lm_state_nxt = (DEGRADE_EN && !lm_rx_map8) ? ST_DEGRADE : ST_LOCK;
-        else if (reg_retrain || (lm_grace == GRACE_CYCLES[GRACE_W-1:0])) lm_state_nxt = ST_LOCK;
+        if (lm_active_bad) lm_state_nxt = (DEGRADE_EN && !lm_rx_map8) ? ST_DEGRADE : ST_RETRAIN;
+        else if (lm_retrain_cmd || (lm_cycles == GRACE_CYCLES[GRACE_W-1:0]))
+          lm_state_nxt = ST_RETRAIN;
       end
-      default: lm_state_nxt = ST_DOWN;
+      ST_RETRAIN: lm_state_nxt = ST_LOCK;
+      default: lm_state_nxt = ST_OFF;
     endcase
-    if (!reg_link_en) lm_state_nxt = ST_DOWN;
+    if (!reg_link_en) lm_state_nxt = ST_OFF;
   end
 
-  wire lm_to_degrade = (lm_state != ST_DEGRADE) && (lm_state_nxt == ST_DEGRADE);
+  wire lm_state_change = (lm_state_nxt != lm_state);
+  wire lm_to_degrade = lm_state_change && (lm_state_nxt == ST_DEGRADE);
+  wire lm_to_retrain = lm_state_change && (lm_state_nxt == ST_RETRAIN);
   wire lm_degrade_req = (lm_state == ST_DEGRADE) && !lm_req && lm_order_ready && lm_low8_ok;
+  wire lm_adopt_epoch = (lm_state == ST_EXCHANGE) && !lm_epoch_ok && lm_cap;
+
+  assign lm_enter_lock = lm_state_change && (lm_state_nxt == ST_LOCK);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lm_state <= ST_DOWN;
+      lm_state <= ST_OFF;
       lm_req <= 1'b0;
       lm_req_lanes <= {LANES{1'b0}};
       lm_widen <= 1'b0;
-      lm_was_up <= 1'b0;
-      lm_fail_sent <= 1'b0;
       lm_mf_cnt <= {MF_CNT_W{1'b0}};
-      lm_grace <= {GRACE_W{1'b0}};
+      lm_cycles <= {GRACE_W{1'b0}};
       lm_order_wait <= 2'd0;
       lm_rx_map8 <= !DEGRADE_EN;
       lm_rx_lanes <= lm_all_lanes;
@@ -376,59 +405,51 @@ module azd_link_mgr (
       lm_state <= lm_state_nxt;
 
       // metaframe and cycle timers restart in every state
-      if (lm_state_nxt != lm_state) lm_mf_cnt <= {MF_CNT_W{1'b0}};
+      if (lm_state_change) lm_mf_cnt <= {MF_CNT_W{1'b0}};
       else if (lm_mf_tick && (lm_mf_cnt != {MF_CNT_W{1'b1}})) lm_mf_cnt <= lm_mf_cnt + 1'b1;
-      if (lm_state_nxt != lm_state) lm_grace <= {GRACE_W{1'b0}};
-      else if (lm_grace != {GRACE_W{1'b1}}) lm_grace <= lm_grace + 1'b1;
+      if (lm_state_change) lm_cycles <= {GRACE_W{1'b0}};
+      else if (!lm_dwell_done) lm_cycles <= lm_cycles + 1'b1;
 
       // the healthy-lane order lags the health by its pipeline
-      if ((lm_state_nxt != lm_state) || lm_lock_drop_req || lm_lock_req8) lm_order_wait <= 2'd0;
+      if (lm_state_change || lm_lock_drop_req || lm_lock_req8) lm_order_wait <= 2'd0;
       else if (!lm_order_ready) lm_order_wait <= lm_order_wait + 1'b1;
 
-      if (lm_state_nxt == ST_DOWN) begin
-        lm_req <= 1'b0;
-        lm_widen <= 1'b0;
-        lm_was_up <= 1'b0;
-      end
-      if (lm_state == ST_DOWN && lm_state_nxt == ST_LOCK) lm_widen <= 1'b1;
-      if (reg_retrain) lm_widen <= 1'b1;
-      if (lm_state_nxt == ST_ALIGNED) lm_was_up <= 1'b1;
-      if (lm_enter_lock) lm_fail_sent <= 1'b0;
-      else if (lm_lock_fail) lm_fail_sent <= 1'b1;
+      // an automatic retrain keeps an 8-lane map, a requested one widens it
+      if (lm_state == ST_OFF) lm_widen <= 1'b1;
+      else if (reg_retrain) lm_widen <= 1'b1;
+      else if (lm_lock_req8 || lm_lock_go8 || lm_lock_go16) lm_widen <= 1'b0;
 
       // map request
-      if (lm_lock_drop_req) begin
+      if (lm_state_nxt == ST_OFF || lm_lock_drop_req) begin
         lm_req <= 1'b0;
       end else if (lm_lock_req8 || lm_degrade_req) begin
         lm_req <= 1'b1;
         lm_req_lanes <= lm_low8_own;
-        lm_widen <= 1'b0;
       end
 
       // deskew set and enable
-      if (lm_state_nxt == ST_DESKEW && lm_state == ST_LOCK) begin
-        lm_rx_map8 <= lm_lock_go8 || !DEGRADE_EN;
+      if (lm_lock_go8 || lm_lock_go16) begin
+        lm_rx_map8  <= lm_lock_go8 || !DEGRADE_EN;
         lm_rx_lanes <= lm_lock_go8 ? lm_req_lanes : lm_all_lanes;
-        lm_dsk_en <= 1'b1;
-        lm_widen <= 1'b0;
-      end else if (lm_state == ST_DEGRADE && lm_state_nxt == ST_DEGRADE && lm_req && lm_caught_up) begin
+        lm_dsk_en   <= 1'b1;
+      end else if ((lm_state == ST_DEGRADE) && !lm_state_change && lm_req && lm_caught_up) begin
         lm_rx_map8  <= 1'b1;
         lm_rx_lanes <= lm_req_lanes;
         lm_dsk_en   <= 1'b1;
-      end else if (lm_state_nxt == ST_LOCK || lm_state_nxt == ST_DOWN || lm_to_degrade) begin
+      end else if (lm_to_retrain || lm_to_degrade || (lm_state_nxt == ST_OFF)) begin
         lm_dsk_en <= 1'b0;
       end
     end
   end
 
-  // reset epoch, adopted once after the own reset from the peer's echo
+  // reset epoch, settled once after the own reset from the first good word in exchange
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lm_epoch_ok <= 1'b0;
       lm_epoch <= {AZD_EPOCH_W{1'b0}};
-    end else if (lm_state == ST_DESKEW && lm_state_nxt == ST_ALIGNED && !lm_epoch_ok) begin
+    end else if (lm_adopt_epoch) begin
       lm_epoch_ok <= 1'b1;
-      lm_epoch <= lm_peer_echo_epoch + 1'b1;
+      lm_epoch <= lm_cap_echo_epoch + 1'b1;
     end
   end
 
@@ -436,9 +457,9 @@ module azd_link_mgr (
   reg [STATE_W-1:0] lm_report;
   always @* begin
     case (lm_state)
-      ST_ALIGNED: lm_report = AZD_LSTATE_ALIGNED;
+      ST_EXCHANGE: lm_report = lm_epoch_ok ? AZD_LSTATE_ALIGNED : AZD_LSTATE_DOWN;
       ST_UP, ST_DEGRADE, ST_ALOSS: lm_report = AZD_LSTATE_UP;
-      default: lm_report = lm_was_up ? AZD_LSTATE_RETRAIN : AZD_LSTATE_DOWN;
+      default: lm_report = lm_epoch_ok ? AZD_LSTATE_RETRAIN : AZD_LSTATE_DOWN;
     endcase
   end
 
@@ -452,8 +473,9 @@ module azd_link_mgr (
       assign lm_health_field = lm_health_lanes;
     end
   endgenerate
-  wire lm_own_ok = (lm_report == AZD_LSTATE_ALIGNED) || (lm_report == AZD_LSTATE_UP);
-  wire lm_link_up_nxt = lm_own_ok && lm_peer_ok && reg_link_en;
+
+  wire lm_link_up_nxt = (lm_state_nxt == ST_UP) || (lm_state_nxt == ST_DEGRADE) ||
+      (lm_state_nxt == ST_ALOSS);
 
   wire lm_tx_freeze = lm_peer_v && ((lm_tx_lanes & ~lm_peer_health) != {LANES{1'b0}});
   wire lm_tx_pending = (lm_tx_hold != {MF_CNT_W{1'b0}}) || lm_tx_adopt8 || lm_tx_widen;
@@ -465,6 +487,7 @@ module azd_link_mgr (
       lm_link_state <= AZD_LSTATE_DOWN;
       lm_link_up <= 1'b0;
       lm_retry_freeze <= 1'b0;
+      lm_relock <= 1'b0;
       lm_ev_link_up <= 1'b0;
       lm_ev_link_down <= 1'b0;
       lm_ev_degrade <= 1'b0;
@@ -476,11 +499,12 @@ module azd_link_mgr (
       lm_link_state <= lm_report;
       lm_link_up <= lm_link_up_nxt;
       lm_retry_freeze <= DEGRADE_EN && (lm_active_bad || lm_tx_freeze || lm_tx_pending || lm_rx_pending);
+      lm_relock <= lm_to_retrain;
       lm_ev_link_up <= lm_link_up_nxt && !lm_link_up;
       lm_ev_link_down <= !lm_link_up_nxt && lm_link_up;
       lm_ev_degrade <= lm_degrade_req || lm_lock_req8 || (lm_tx_change && lm_tx_adopt8);
-      lm_ev_retrain <= lm_enter_lock && (lm_state != ST_DOWN);
-      lm_ev_link_fail <= lm_lock_fail;
+      lm_ev_retrain <= lm_to_retrain;
+      lm_ev_link_fail <= lm_state_change && (lm_state_nxt == ST_FAIL);
       lm_ev_align_loss <= dsk_ev_align_loss;
     end
   end

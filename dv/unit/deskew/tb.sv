@@ -366,6 +366,10 @@ module tb;
     for (int p = 0; p < LANES; p++)
     if (!tx_lanes[p] && $urandom_range(1, 0)) skew[p] = $urandom_range(60, 0);
 
+    if (fault == "dead") begin
+      dead_lane = $urandom_range(LANES - 1, 0);
+      while (!tx_lanes[dead_lane]) dead_lane = $urandom_range(LANES - 1, 0);
+    end
     if (fault == "switch") begin
       if (map8 || LANES == AZD_LANES_C2C) fail("switch needs the 16-lane map");
       switch_lanes = random_map8_lanes(-1);
@@ -393,23 +397,37 @@ module tb;
     repeat (total_cycles) @(posedge clk);
 
     // final checks
-    if (aligned_at < 0) fail("never aligned");
-    if (fault == "none" && align_losses != 0) fail("alignment loss without a fault");
-    if ((fault == "slip" || fault == "stall") && align_losses != 1) begin
-      $display("align losses %0d", align_losses);
-      fail("fault not detected as one alignment loss");
+    if (fault == "dead") begin
+      // a lane of the map never delivers: alignment loss every two metaframes
+      if (aligned_at >= 0) fail("aligned with a dead lane");
+      if (align_losses < metaframes / 2 - 2) begin
+        $display("align losses %0d", align_losses);
+        fail("dead lane not reported as alignment loss");
+      end
+      $display("%0d alignment losses with a dead lane", align_losses);
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      if (aligned_at < 0) fail("never aligned");
+      if (fault == "none" && align_losses != 0) fail("alignment loss without a fault");
+      // a stall longer than a metaframe also makes the hunt after it miss a sync
+      if ((fault == "slip" && align_losses != 1) ||
+          (fault == "stall" && (align_losses < 1 || align_losses > 2 + 80 / mf_len))) begin
+        $display("align losses %0d", align_losses);
+        fail("fault not detected as one alignment loss");
+      end
+      if (fault == "switch" && align_losses > 1) fail("more than one alignment loss on the switch");
+      if (!in_sync) fail("not delivering at the end");
+      if (next_n < expect_q.size() - 48) begin
+        $display("next %0d generated %0d", next_n, expect_q.size());
+        fail("beats missing at the end");
+      end
+      if (fault != "none" && resyncs < 2) fail("no realignment after the fault");
+      $display("delivered %0d beats, %0d alignments, %0d alignment losses, aligned at cycle %0d",
+               delivered, resyncs, align_losses, aligned_at);
+      $display("TEST PASSED");
+      $finish;
     end
-    if (fault == "switch" && align_losses > 1) fail("more than one alignment loss on the switch");
-    if (!in_sync) fail("not delivering at the end");
-    if (next_n < expect_q.size() - 48) begin
-      $display("next %0d generated %0d", next_n, expect_q.size());
-      fail("beats missing at the end");
-    end
-    if (fault != "none" && resyncs < 2) fail("no realignment after the fault");
-    $display("delivered %0d beats, %0d alignments, %0d alignment losses, aligned at cycle %0d",
-             delivered, resyncs, align_losses, aligned_at);
-    $display("TEST PASSED");
-    $finish;
   end
 
   // stimulus and checking
@@ -429,7 +447,8 @@ module tb;
       // faults, started in the middle of a metaframe
       if (tx_run && mf_count == fault_mf && (blk_idx % mf_len) == mf_len / 2) begin
         if (fault == "slip") begin
-          int p = $urandom_range(LANES - 1, 0);
+          int p;
+          p = $urandom_range(LANES - 1, 0);
           while (!tx_lanes[p]) p = $urandom_range(LANES - 1, 0);
           // a lane loses one payload block
           void'(wire_q[p].pop_back());

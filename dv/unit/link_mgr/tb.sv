@@ -39,6 +39,7 @@ module tb;
   wire [FW-1:0] lm_diag_fields[SIDES];
   wire lm_retry_freeze[SIDES];
   wire lm_peer_reset[SIDES];
+  wire lm_relock[SIDES];
   wire [1:0] lm_link_state[SIDES];
   wire [LANES-1:0] lm_rx_health[SIDES];
   wire [LANES-1:0] lm_peer_health[SIDES];
@@ -77,6 +78,7 @@ module tb;
         .lm_diag_fields   (lm_diag_fields[s]),
         .lm_retry_freeze  (lm_retry_freeze[s]),
         .lm_peer_reset    (lm_peer_reset[s]),
+        .lm_relock        (lm_relock[s]),
         .lm_link_state    (lm_link_state[s]),
         .lm_rx_health     (lm_rx_health[s]),
         .lm_peer_health   (lm_peer_health[s]),
@@ -165,8 +167,10 @@ module tb;
       for (int p = 0; p < LANES; p++) begin
         phy_rx_lock[s][p]  <= alive[d][p];
         lrx_blk_lock[s][p] <= alive[d][p] && (cycle - dead_since[d][p] > 16);
-        lrx_mf_lock[s][p]  <= alive[d][p] && (cycle - dead_since[d][p] > 16);
-        lrx_scr_bad[s][p]  <= 1'b0;
+        lrx_mf_lock[s][p]  <= alive[d][p] && (cycle - dead_since[d][p] > 16 + 4 * mf_len);
+        // a retrain drops block lock on every lane
+        if (lm_relock[s] && rst_n[s]) dead_since[d][p] = cycle;
+        lrx_scr_bad[s][p] <= 1'b0;
       end
 
       // the far transmitter's metaframe start: map switch and diagnostic word
@@ -287,7 +291,7 @@ module tb;
       n_align_loss[s] = 0;
       for (int p = 0; p < LANES; p++) begin
         alive[s][p] = 1;
-        dead_since[s][p] = -100;
+        dead_since[s][p] = 0;
         lane_delay[s][p] = $urandom_range(AZD_DESKEW_MAX_SKEW, 0);
       end
     end
@@ -386,6 +390,14 @@ module tb;
       if (lm_link_up[0] || lm_link_up[1]) fail("link up with fewer than eight lanes");
       if (n_fail[1] == 0) fail("no link failure reported");
       if (n_fail[0] != 0) fail("healthy side reported a link failure");
+    end else if (scenario == "no_lanes") begin
+      // every lane of one direction dead: no diagnostic word arrives, the link still fails
+      for (int p = 0; p < LANES; p++) kill_lane(0, p);
+      reg_link_en[0] = 1'b1;
+      reg_link_en[1] = 1'b1;
+      run_mf(20);
+      if (lm_link_up[0] || lm_link_up[1]) fail("link up with no lanes");
+      if (n_fail[1] == 0) fail("no link failure reported without lanes");
     end else if (scenario == "second_failure") begin
       // a second lane dies inside the 8-lane map: retrain to a new 8-lane map
       reg_link_en[0] = 1'b1;
@@ -409,7 +421,7 @@ module tb;
       check_map(0, 1, '1, "bring-up");
       check_map(1, 1, '1, "bring-up");
       kill_lane(0, $urandom_range(LANES - 1, 0));
-      run_mf(12);
+      run_mf(20);
       if (lm_link_up[0] || lm_link_up[1]) fail("link up with a dead lane");
       if (n_fail[1] == 0 || n_retrain[1] == 0)
         fail("dead lane not reported as retrain and failure");
