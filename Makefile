@@ -27,7 +27,7 @@ lint:
 elab:
 	@set -e; mkdir -p $(BUILD)/elab; for b in $(BUILDS); do \
 	  echo "elab $$b"; \
-	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang $(RTL_INC) -F rtl/$$b.f --top azd_$${b}_top; \
+	  yosys -q -l $(BUILD)/elab/$$b.log -p "read_slang $(RTL_INC) -f rtl/$$b.f --top azd_$${b}_top; \
 	    hierarchy -check -top azd_$${b}_top; proc; flatten; opt_clean; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	    check -assert"; \

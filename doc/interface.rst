@@ -93,12 +93,14 @@ not specified.
 
 ``s<s>_chan_space`` is driven from flops. A bit in cycle ``t + 1`` accounts
 for every transfer accepted up to cycle ``t``, so a source that sends to a
-channel only while its bit is 1 is never refused. TREADY equals the
-``chan_space`` bit of the channel named by TDEST in the same cycle, so it is
-combinational from TDEST. Every other output is driven from a flop or is
-constant. A
-source may still offer a transfer to a channel whose bit is 0, and it waits
-until the bit rises. Each channel's queue holds 128 words (8 rows of 16
+channel only while its bit is 1 is never refused. The bit keeps room for
+one more full transfer in reserve, so it can be 0 while the channel still has
+room. TREADY is high when the channel named by TDEST has room for a full
+transfer, so it drops only when that channel lacks room. It is combinational
+from TDEST, and it is never low while the ``chan_space`` bit of that channel
+is 1. Every other output is driven from a flop or is constant. A source may
+offer a transfer to a channel whose bit is 0, and it is accepted as soon as
+the channel has room. Each channel's queue holds 256 words (16 rows of 16
 words), which covers the refill loop of :doc:`flow_control`.
 
 The two ports write separate queues. Transfers accepted on both ports in the

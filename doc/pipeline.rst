@@ -82,7 +82,7 @@ Memory                   Count  Words x bits                Ports  Build
 =======================  =====  ==========================  =====  =====
 replay buffer            1      256 x 1024, 16 banks        1RW    D2D
 replay control mask      1      256 x 16                    1RW    D2D
-transmit queues          2      256 x 64 per bank,          1R1W   both
+transmit queues          2      512 x 64 per bank,          1R1W   both
                                 16 banks
 protocol tx queues       2      8 x 64 per bank, 16 banks   1R1W   D2D
 reassembly pools         2      512 x 64 per bank,          1R1W   both
@@ -96,6 +96,6 @@ AXI response buffer      1      192 x 64 per bank,          1R1W   D2D
 doorbell buffer          1      512 x 64                    1R1W   D2D
 =======================  =====  ==========================  =====  =====
 
-A transmit queue gives each of its 32 channels 8 rows of 16 words. A pool
+A transmit queue gives each of its 32 channels 16 rows of 16 words. A pool
 row's metadata holds its next-row pointer and its segment count. A deskew
 entry holds the word, its control flag and its sync flag.

@@ -20,6 +20,8 @@ rtl/tx/azd_tx_queue.v
 rtl/tx/azd_tx_sched_engine.v
 rtl/tx/azd_tx_sched.v
 rtl/tx/azd_burst_pack.v
+rtl/retry/azd_retry_tx.v
+rtl/retry/azd_retry_rx.v
 rtl/link/azd_crc24_beat.v
 rtl/link/azd_ctrl_stamp.v
 rtl/link/azd_rx_parse.v

@@ -178,6 +178,7 @@ module azd_link_mgr (
   assign lm_peer_epoch = lm_seen_epoch;
 
   wire lm_enter_lock;
+  reg lm_peer_reset_pend;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,9 +191,13 @@ module azd_link_mgr (
       lm_peer_health <= {LANES{1'b0}};
       lm_seen_epoch <= {AZD_EPOCH_W{1'b0}};
       lm_seen_ok <= 1'b0;
+      lm_peer_reset_pend <= 1'b0;
       lm_peer_reset <= 1'b0;
     end else begin
-      lm_peer_reset <= 1'b0;
+      // the peer reset is reported only once the link is down, so the retry units never see
+      // the new epoch while beats of the old one are still being accepted
+      lm_peer_reset <= lm_peer_reset_pend && !lm_link_up;
+      if (lm_peer_reset_pend && !lm_link_up) lm_peer_reset_pend <= 1'b0;
       if (lm_cap) begin
         lm_peer_v <= 1'b1;
         lm_peer_state <= lm_cap_state;
@@ -204,7 +209,7 @@ module azd_link_mgr (
         if (lm_cap_ok) begin
           lm_seen_epoch <= lm_cap_epoch;
           lm_seen_ok <= 1'b1;
-          lm_peer_reset <= lm_seen_ok && (lm_cap_epoch != lm_seen_epoch);
+          if (lm_seen_ok && (lm_cap_epoch != lm_seen_epoch)) lm_peer_reset_pend <= 1'b1;
         end
       end
       if (lm_enter_lock) lm_peer_fresh <= 1'b0;
@@ -356,13 +361,13 @@ module azd_link_mgr (
       end
       ST_EXCHANGE: begin
         if (lm_active_bad || !dsk_aligned || lm_retrain_cmd) lm_state_nxt = ST_RETRAIN;
-        else if (lm_epoch_ok && lm_peer_ok) lm_state_nxt = ST_UP;
+        else if (lm_epoch_ok && lm_peer_ok && !lm_peer_reset_pend) lm_state_nxt = ST_UP;
       end
       ST_UP: begin
         if (lm_active_bad) lm_state_nxt = (DEGRADE_EN && !lm_rx_map8) ? ST_DEGRADE : ST_RETRAIN;
         else if (dsk_ev_align_loss || !dsk_aligned) lm_state_nxt = ST_ALOSS;
         else if (lm_retrain_cmd) lm_state_nxt = ST_RETRAIN;
-        else if (!lm_peer_ok) lm_state_nxt = ST_EXCHANGE;
+        else if (!lm_peer_ok || lm_peer_reset_pend) lm_state_nxt = ST_EXCHANGE;
       end
       ST_DEGRADE: begin
         if (lm_retrain_cmd || dsk_ev_align_loss || (lm_mf_cnt == DEGRADE_MF[MF_CNT_W-1:0]))

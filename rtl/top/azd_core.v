@@ -65,7 +65,7 @@ module azd_core (
   localparam integer PROTO_W = 12;
   localparam integer ENGINES = 2;
   localparam integer NW_W = 5;
-  localparam integer REC_W = 11;
+  localparam integer REC_W = 12;
   localparam integer D2D = (BUILD == AZD_BUILD_D2D) ? 1 : 0;
 
   input wire clk;
@@ -146,9 +146,12 @@ module azd_core (
   wire [AZD_CHANNELS*Q_W-1:0] reg_quantum;
 
   // lane transmit
+  // every lane runs the same pacing, so lane 0 stands for all; the disparity is watched by checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] ltx_take_nxt_all;
   wire [LANES-1:0] ltx_mf_start_nxt_all;
   wire [LANES*AZD_DISP_W-1:0] ltx_disparity;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire ltx_take_nxt = ltx_take_nxt_all[0];
   wire ltx_mf_start_nxt = ltx_mf_start_nxt_all[0];
   wire map_tx_adv;
@@ -197,6 +200,8 @@ module azd_core (
   wire lm_ev_link_fail;
   wire lm_ev_align_loss;
 
+  wire lm_relock;
+
   // deskew
   wire dsk_valid;
   wire [AZD_BEAT_W-1:0] dsk_data;
@@ -226,10 +231,13 @@ module azd_core (
   wire sch1_rd_valid;
   wire [AZD_TDEST_W-1:0] sch1_rd_chan;
   wire [NW_W-1:0] sch1_rd_words;
+  // the scheduler knows its own read timing; the queue's read valid serves the checkers
+  /* verilator lint_off UNUSEDSIGNAL */
   wire txq0_rd_valid;
   wire [AZD_BEAT_W-1:0] txq0_rd_data;
   wire [AZD_POS_W-1:0] txq0_rd_start;
   wire txq1_rd_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [AZD_BEAT_W-1:0] txq1_rd_data;
   wire [AZD_POS_W-1:0] txq1_rd_start;
   wire [ENGINES-1:0] sch_ck_valid;
@@ -243,10 +251,13 @@ module azd_core (
   wire [ENGINES*AZD_CH_W-1:0] sch_ck_chan;
   wire [ENGINES*2-1:0] pk_ck_pop;
   wire [ENGINES*NW_W-1:0] pk_done_words;
+  // the doorbell source is not present yet, and retry numbers empty beats as well
+  /* verilator lint_off UNUSEDSIGNAL */
   wire pk_mg_ready;
   wire [AZD_BEAT_W-1:0] pk_beat_data;
   wire [AZD_BEAT_WORDS-1:0] pk_beat_ctrl;
   wire pk_beat_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // retry and stamp
   wire rt_pk_hold;
@@ -443,11 +454,12 @@ module azd_core (
       .lm_diag_fields(lm_diag_fields),
       .lm_retry_freeze(lm_retry_freeze),
       .lm_peer_reset(lm_peer_reset),
-      .lm_link_state(lm_link_state),
+      .lm_relock(lm_relock),
       .lm_peer_state(lm_peer_state),
       .lm_link_fail(lm_link_fail),
       .lm_epoch(lm_epoch),
       .lm_peer_epoch(lm_peer_epoch),
+      .lm_link_state(lm_link_state),
       .lm_rx_health(lm_rx_health),
       .lm_peer_health(lm_peer_health),
       .lm_ev_link_up(lm_ev_link_up),
@@ -485,6 +497,7 @@ module azd_core (
           .reg_mf_len(reg_mf_len),
           .phy_rx_data(phy_rx_data[lane*AZD_WORD_W+:AZD_WORD_W]),
           .phy_rx_lock(phy_rx_lock[lane]),
+          .lm_relock(lm_relock),
           .lrx_valid(lrx_valid[lane]),
           .lrx_word(lrx_word[lane*AZD_WORD_W+:AZD_WORD_W]),
           .lrx_ctrl(lrx_ctrl[lane]),
@@ -598,6 +611,7 @@ module azd_core (
   );
 
   // protocol sources are idle until the tunnel and doorbell units are present
+  /* verilator lint_off PINCONNECTEMPTY */
   azd_tx_sched u_tx_sched (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -660,6 +674,7 @@ module azd_core (
       .pk_ck_pop(pk_ck_pop),
       .pk_done_words(pk_done_words)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   azd_burst_pack u_burst_pack (
       .clk(clk),
@@ -690,7 +705,87 @@ module azd_core (
   // retry
   generate
     if (D2D != 0) begin : g_retry
-      // retry units to be wired here
+      wire rr_req_valid;
+      wire rr_req_sync;
+      wire [AZD_SEQ_W-1:0] rr_req_seq;
+      wire [AZD_SEQ_W-1:0] rr_req_id;
+      wire rr_retrain;
+      wire [3:0] rr_attempts;
+
+      azd_retry_tx u_retry_tx (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .map_tx_adv(map_tx_adv),
+          .pk_beat_data(pk_beat_data),
+          .pk_beat_ctrl(pk_beat_ctrl),
+          .rt_pk_hold(rt_pk_hold),
+          .rt_beat_data(rt_beat_data),
+          .rt_beat_ctrl(rt_beat_ctrl),
+          .rt_beat_link(rt_beat_link),
+          .rt_beat_seq(rt_beat_seq),
+          .pc_valid(pc_valid),
+          .pc_ack_valid(pc_ack_valid),
+          .pc_ack(pc_ack),
+          .pc_link(pc_link),
+          .pc_link_type(pc_link_type),
+          .pc_link_seq(pc_link_seq),
+          .pc_link_id(pc_link_id),
+          .rr_req_valid(rr_req_valid),
+          .rr_req_sync(rr_req_sync),
+          .rr_req_seq(rr_req_seq),
+          .rr_req_id(rr_req_id),
+          .rr_retrain(rr_retrain),
+          .rr_attempts(rr_attempts),
+          .lm_link_up(lm_link_up),
+          .lm_retry_freeze(lm_retry_freeze),
+          .lm_peer_reset(lm_peer_reset),
+          .reg_unack_limit(reg_unack_limit),
+          .reg_ack_timeout(reg_ack_timeout),
+          .rt_retrain_req(rt_retrain_req),
+          .rt_attempts(rt_attempts),
+          .rt_ev_replay(rt_ev_replay),
+          .rt_ev_ack_timeout(rt_ev_ack_timeout)
+      );
+
+      azd_retry_rx u_retry_rx (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .pc_valid(pc_valid),
+          .pc_data(pc_data),
+          .pc_ctrl(pc_ctrl),
+          .pc_good(pc_good),
+          .pc_bad(pc_bad),
+          .pc_link(pc_link),
+          .pc_link_type(pc_link_type),
+          .pc_link_seq(pc_link_seq),
+          .pc_link_id(pc_link_id),
+          .pc_seq_valid(pc_seq_valid),
+          .pc_seq(pc_seq),
+          .cm_commit_seq(cm_commit_seq),
+          .cm_commit_pos(cm_commit_pos),
+          .cm_rollback(cm_rollback),
+          .lm_link_up(lm_link_up),
+          .lm_retry_freeze(lm_retry_freeze),
+          .lm_peer_reset(lm_peer_reset),
+          .reg_retry_timeout(reg_retry_timeout),
+          .rr_valid(rr_valid),
+          .rr_data(rr_data),
+          .rr_ctrl(rr_ctrl),
+          .rr_good(rr_good),
+          .rr_bad(rr_bad),
+          .rr_seq(rr_seq),
+          .rr_first(rr_first),
+          .rr_resume(rr_resume),
+          .rr_abort(rr_abort),
+          .rr_ack_seq(rr_ack_seq),
+          .rr_req_valid(rr_req_valid),
+          .rr_req_sync(rr_req_sync),
+          .rr_req_seq(rr_req_seq),
+          .rr_req_id(rr_req_id),
+          .rr_retrain(rr_retrain),
+          .rr_attempts(rr_attempts),
+          .rr_ev_seq_gap(rr_ev_seq_gap)
+      );
     end else begin : g_no_retry
       assign rt_pk_hold = 1'b0;
       assign rt_beat_data = pk_beat_data;

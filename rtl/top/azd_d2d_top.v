@@ -162,6 +162,8 @@ module azd_d2d_top (
   output wire [AZD_TDEST_W-1:0] m1_axis_tdest;
   output wire m1_axis_tuser;
   input wire [AZD_SLICE_CHANNELS-1:0] m1_chan_ready;
+  // the tunnel and doorbell inputs are not used until their units are present
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire s_axi_awvalid;
   output wire s_axi_awready;
   input wire [AZD_AXI_ID_W-1:0] s_axi_awid;
@@ -242,6 +244,7 @@ module azd_d2d_top (
   output wire db_rx_valid;
   input wire db_rx_ready;
   output wire [AZD_DB_W-1:0] db_rx_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire psel;
   input wire penable;
   input wire pwrite;
@@ -294,6 +297,8 @@ module azd_d2d_top (
   assign db_rx_valid = 1'b0;
   assign db_rx_data = {AZD_DB_W{1'b0}};
 
+  // the out-of-band calendar belongs to the C2C build
+  /* verilator lint_off PINCONNECTEMPTY */
   azd_core #(
       .BUILD(AZD_BUILD_D2D),
       .LANES(AZD_LANES_D2D)
@@ -347,5 +352,6 @@ module azd_d2d_top (
       .pslverr(pslverr),
       .irq(irq)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

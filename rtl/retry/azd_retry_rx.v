@@ -1,0 +1,282 @@
+module azd_retry_rx (
+    clk,
+    rst_n,
+    pc_valid,
+    pc_data,
+    pc_ctrl,
+    pc_good,
+    pc_bad,
+    pc_link,
+    pc_link_type,
+    pc_link_seq,
+    pc_link_id,
+    pc_seq_valid,
+    pc_seq,
+    cm_commit_seq,
+    cm_commit_pos,
+    cm_rollback,
+    lm_link_up,
+    lm_retry_freeze,
+    lm_peer_reset,
+    reg_retry_timeout,
+    rr_valid,
+    rr_data,
+    rr_ctrl,
+    rr_good,
+    rr_bad,
+    rr_seq,
+    rr_first,
+    rr_resume,
+    rr_abort,
+    rr_ack_seq,
+    rr_req_valid,
+    rr_req_sync,
+    rr_req_seq,
+    rr_req_id,
+    rr_retrain,
+    rr_attempts,
+    rr_ev_seq_gap
+);
+
+  `include "azd_defs.vh"
+  `include "azd_link.vh"
+
+  localparam integer TMO_W = 16;
+  localparam integer ATT_W = 4;
+
+  localparam [1:0] ST_LIVE = 2'd0;
+  localparam [1:0] ST_SETTLE = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_DISCARD = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire pc_valid;
+  input wire [AZD_BEAT_W-1:0] pc_data;
+  input wire [AZD_BEAT_WORDS-1:0] pc_ctrl;
+  input wire [AZD_BEAT_WORDS-1:0] pc_good;
+  input wire [AZD_BEAT_WORDS-1:0] pc_bad;
+  input wire pc_link;
+  input wire [3:0] pc_link_type;
+  input wire [AZD_SEQ_W-1:0] pc_link_seq;
+  input wire [AZD_SEQ_W-1:0] pc_link_id;
+  input wire pc_seq_valid;
+  input wire [AZD_SEQ_W-1:0] pc_seq;
+  input wire [AZD_SEQ_W-1:0] cm_commit_seq;
+  input wire [AZD_POS_W-1:0] cm_commit_pos;
+  input wire cm_rollback;
+  input wire lm_link_up;
+  input wire lm_retry_freeze;
+  input wire lm_peer_reset;
+  input wire [TMO_W-1:0] reg_retry_timeout;
+  output reg rr_valid;
+  output reg [AZD_BEAT_W-1:0] rr_data;
+  output reg [AZD_BEAT_WORDS-1:0] rr_ctrl;
+  output reg [AZD_BEAT_WORDS-1:0] rr_good;
+  output reg [AZD_BEAT_WORDS-1:0] rr_bad;
+  output reg [AZD_SEQ_W-1:0] rr_seq;
+  output reg [AZD_POS_W-1:0] rr_first;
+  output reg rr_resume;
+  output reg rr_abort;
+  output reg [AZD_SEQ_W-1:0] rr_ack_seq;
+  output reg rr_req_valid;
+  output reg rr_req_sync;
+  output reg [AZD_SEQ_W-1:0] rr_req_seq;
+  output reg [AZD_SEQ_W-1:0] rr_req_id;
+  output reg rr_retrain;
+  output reg [ATT_W-1:0] rr_attempts;
+  output reg rr_ev_seq_gap;
+
+  reg [1:0] rr_state;
+  reg [AZD_SEQ_W-1:0] rr_exp;
+  reg [AZD_SEQ_W-1:0] rr_id;
+  reg rr_due;
+  reg rr_due_sync;
+  reg [TMO_W-1:0] rr_timer;
+  reg rr_halt_q;
+  reg rr_link_up_q;
+  reg [AZD_SEQ_W-1:0] rr_commit_q;
+
+  // the commit stage keeps counting across a peer reset, the link restarts at zero
+  reg [AZD_SEQ_W-1:0] rr_offset;
+  wire [AZD_SEQ_W-1:0] rr_commit_link = cm_commit_seq - rr_offset;
+
+  // beat classes
+  wire rr_halt = !lm_link_up || lm_retry_freeze;
+  wire rr_beat = pc_valid && !rr_halt;
+  wire rr_start = rr_beat && pc_link && (pc_link_type == AZD_LTYPE_REPLAY_START);
+  wire rr_start_ours = rr_start && (pc_link_id == rr_id);
+  wire rr_numbered = rr_beat && !pc_link;
+  wire rr_damaged = rr_numbered && (|pc_bad);
+  wire rr_gap = rr_numbered && pc_seq_valid && (pc_seq != rr_exp);
+
+  // requests wait for a settled commit point and a healthy link
+  wire rr_exhausted = rr_attempts == AZD_RETRY_ATTEMPTS_MAX[ATT_W-1:0];
+  wire rr_issue = (rr_state == ST_WAIT) && rr_due && !rr_halt;
+  wire rr_counted = rr_issue && !rr_due_sync;
+  wire rr_give_up = rr_counted && rr_exhausted;
+
+  // retry timeout while waiting for or discarding a replay
+  wire rr_timer_run = ((rr_state == ST_WAIT) || (rr_state == ST_DISCARD)) && !rr_due && !rr_halt &&
+      (reg_retry_timeout != {TMO_W{1'b0}});
+  wire rr_timer_hit = rr_timer_run && (rr_timer == reg_retry_timeout);
+
+  // state transitions
+  reg [1:0] rr_state_nx;
+  reg [AZD_SEQ_W-1:0] rr_exp_nx;
+  reg rr_due_nx;
+  reg rr_due_sync_nx;
+  reg rr_fwd;
+  reg rr_fwd_resume;
+  reg rr_fwd_abort;
+  reg rr_gap_ev;
+  reg rr_timer_clr;
+
+  always @* begin
+    rr_state_nx = rr_state;
+    rr_exp_nx = rr_exp;
+    rr_due_nx = rr_due;
+    rr_due_sync_nx = rr_due_sync;
+    rr_fwd = 1'b0;
+    rr_fwd_resume = 1'b0;
+    rr_fwd_abort = 1'b0;
+    rr_gap_ev = 1'b0;
+    rr_timer_clr = 1'b0;
+
+    case (rr_state)
+      ST_LIVE: begin
+        if (cm_rollback) begin
+          rr_state_nx = ST_WAIT;
+          rr_due_nx = 1'b1;
+          rr_due_sync_nx = 1'b0;
+        end else if (rr_halt || rr_start || rr_gap) begin
+          rr_fwd_abort = 1'b1;
+          rr_gap_ev = rr_gap;
+          rr_state_nx = ST_SETTLE;
+          rr_due_nx = !rr_halt;
+          rr_due_sync_nx = 1'b0;
+        end else if (rr_numbered) begin
+          rr_fwd = 1'b1;
+          rr_exp_nx = rr_exp + 1'b1;
+        end
+      end
+      ST_SETTLE: begin
+        if (cm_rollback) rr_state_nx = ST_WAIT;
+      end
+      ST_WAIT: begin
+        if (rr_start_ours) begin
+          rr_state_nx = ST_DISCARD;
+          rr_exp_nx = pc_link_seq;
+          rr_timer_clr = 1'b1;
+        end
+      end
+      default: begin
+        if (rr_halt) rr_state_nx = ST_WAIT;
+        else if (rr_start_ours) begin
+          rr_exp_nx = pc_link_seq;
+          rr_timer_clr = 1'b1;
+        end else if (rr_start || rr_damaged || rr_gap) begin
+          rr_gap_ev = rr_gap && !rr_damaged;
+          rr_state_nx = ST_WAIT;
+          rr_due_nx = 1'b1;
+          rr_due_sync_nx = 1'b0;
+        end else if (rr_numbered) begin
+          rr_exp_nx = rr_exp + 1'b1;
+          rr_timer_clr = 1'b1;
+          if (rr_exp == rr_commit_link) begin
+            rr_fwd = 1'b1;
+            rr_fwd_resume = 1'b1;
+            rr_state_nx = ST_LIVE;
+          end
+        end
+      end
+    endcase
+
+    // a halt ends with an exchange of next expected numbers
+    if (!rr_halt && rr_halt_q) begin
+      rr_due_nx = 1'b1;
+      rr_due_sync_nx = 1'b1;
+    end
+    if (rr_timer_hit && !rr_timer_clr) begin
+      rr_state_nx = ST_WAIT;
+      rr_due_nx = 1'b1;
+      rr_due_sync_nx = 1'b0;
+    end
+    if (rr_issue) rr_due_nx = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_state <= ST_WAIT;
+      rr_exp <= {AZD_SEQ_W{1'b0}};
+      rr_id <= {AZD_SEQ_W{1'b0}};
+      rr_due <= 1'b0;
+      rr_due_sync <= 1'b0;
+      rr_timer <= {TMO_W{1'b0}};
+      rr_halt_q <= 1'b1;
+      rr_link_up_q <= 1'b0;
+      rr_commit_q <= {AZD_SEQ_W{1'b0}};
+      rr_offset <= {AZD_SEQ_W{1'b0}};
+      rr_attempts <= {ATT_W{1'b0}};
+      rr_valid <= 1'b0;
+      rr_seq <= {AZD_SEQ_W{1'b0}};
+      rr_first <= {AZD_POS_W{1'b0}};
+      rr_resume <= 1'b0;
+      rr_abort <= 1'b0;
+      rr_ack_seq <= {AZD_SEQ_W{1'b0}};
+      rr_req_valid <= 1'b0;
+      rr_req_sync <= 1'b0;
+      rr_req_seq <= {AZD_SEQ_W{1'b0}};
+      rr_req_id <= {AZD_SEQ_W{1'b0}};
+      rr_retrain <= 1'b0;
+      rr_ev_seq_gap <= 1'b0;
+    end else begin
+      rr_state <= rr_state_nx;
+      rr_exp <= rr_exp_nx;
+      rr_due <= rr_due_nx;
+      rr_due_sync <= rr_due_sync_nx;
+      rr_halt_q <= rr_halt;
+      rr_link_up_q <= lm_link_up;
+      if (lm_peer_reset) rr_offset <= cm_commit_seq;
+
+      // requests
+      rr_req_valid <= rr_issue && !rr_give_up;
+      rr_retrain   <= rr_give_up;
+      if (rr_issue && !rr_give_up) begin
+        rr_id <= rr_id + 1'b1;
+        rr_req_id <= rr_id + 1'b1;
+        rr_req_sync <= rr_due_sync;
+        rr_req_seq <= rr_commit_link;
+      end
+
+      // attempts without commit progress
+      rr_commit_q <= cm_commit_seq;
+      if ((cm_commit_seq != rr_commit_q) || (lm_link_up && !rr_link_up_q))
+        rr_attempts <= {ATT_W{1'b0}};
+      else if (rr_counted && !rr_exhausted) rr_attempts <= rr_attempts + 1'b1;
+
+      if (!rr_timer_run || rr_timer_clr || rr_timer_hit) rr_timer <= {TMO_W{1'b0}};
+      else rr_timer <= rr_timer + 1'b1;
+
+      // beat to the commit stage
+      rr_valid <= rr_fwd;
+      rr_seq <= rr_exp + rr_offset;
+      rr_first <= rr_fwd_resume ? cm_commit_pos : {AZD_POS_W{1'b0}};
+      rr_resume <= rr_fwd_resume;
+      rr_abort <= rr_fwd_abort;
+      rr_ack_seq <= rr_commit_link;
+      rr_ev_seq_gap <= rr_gap_ev;
+    end
+  end
+
+  // datapath, qualified by rr_valid
+  always @(posedge clk) begin
+    if (rr_fwd) begin
+      rr_data <= pc_data;
+      rr_ctrl <= pc_ctrl;
+      rr_good <= pc_good;
+      rr_bad  <= pc_bad;
+    end
+  end
+
+endmodule
