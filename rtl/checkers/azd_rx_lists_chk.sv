@@ -3,14 +3,16 @@ module azd_rx_lists_chk (
     input logic rst_n,
     input logic e1_v,
     input logic e1_cnt_nz,
-    input logic e1_hp,
+    input logic [4:0] e1_ch,
+    input logic [4:0] e2_ch,
     input logic e2_v,
     input logic bf_pop,
     input logic bf_v,
     input logic [2:0] bf_cnt,
-    input logic [31:0] hp,
     input logic [2:0] link_we,
-    input logic [32:0] pred_eq
+    input logic [32:0] pred_eq,
+    input logic e1_close,
+    input logic [31:0] cp_take
 );
 
   localparam int BfDepth = 4;
@@ -23,14 +25,12 @@ module azd_rx_lists_chk (
   a_pop_nonempty :
   assert property (e1_v |-> e1_cnt_nz);
 
-  a_pop_not_pending :
-  assert property (e1_v |-> !e1_hp);
+  // a head is read only after the previous pop of its channel updated it
+  a_head_settled :
+  assert property (e1_v && e2_v |-> e1_ch != e2_ch);
 
   a_pending_clears :
   assert property (e1_v |=> e2_v);
-
-  a_one_pending :
-  assert property ($countones(hp) <= 1);
 
   a_links_distinct :
   assert property (pred_eq == '0);
@@ -44,6 +44,10 @@ module azd_rx_lists_chk (
 
   c_two_links :
   cover property ($countones(link_we) >= 2);
+  c_close_job :
+  cover property (e1_close);
+  c_close_taken :
+  cover property (cp_take != '0);
 
 endmodule
 
@@ -51,18 +55,20 @@ bind azd_rx_lists azd_rx_lists_chk u_rx_lists_chk (
     .clk(clk),
     .rst_n(rst_n),
     .e1_v(ls_e1_v),
-    .e1_cnt_nz(ls_cnt[ls_e1_ch] != 0),
-    .e1_hp(ls_hp[ls_e1_ch]),
+    .e1_cnt_nz((ls_cnt[ls_e1_ch] != 0) || ls_cpend[ls_e1_ch]),
+    .e1_ch(ls_e1_ch),
+    .e2_ch(ls_e2_ch),
     .e2_v(ls_e2_v),
     .bf_pop(bf_pop),
     .bf_v(bf_v),
     .bf_cnt(ls_bf_cnt),
-    .hp(ls_hp),
     .link_we(ls_link_we),
     .pred_eq({
       30'd0,
       ls_link_we[0] && ls_link_we[1] && (ls_pred[10:0] == ls_pred[21:11]),
       ls_link_we[0] && ls_link_we[2] && (ls_pred[10:0] == ls_pred[32:22]),
       ls_link_we[1] && ls_link_we[2] && (ls_pred[21:11] == ls_pred[32:22])
-    })
+    }),
+    .e1_close(ls_e1_close),
+    .cp_take(ls_cp_take)
 );

@@ -37,6 +37,9 @@ module azd_fc (
   localparam integer CHW_W = 12;
   localparam integer PROTO_W = 12;
   localparam integer TMO_W = 16;
+  // the doorbell buffer thresholds are fixed, they hold for every unacknowledged limit
+  localparam [PROTO_W-1:0] MSG_XOFF = 12'd96;
+  localparam [PROTO_W-1:0] MSG_XON = 12'd64;
 
   input wire clk;
   input wire rst_n;
@@ -60,7 +63,7 @@ module azd_fc (
   input wire [AZD_OOB_CAL_ENTRIES-1:0] ofr_cal;
   input wire ofr_cal_fail;
   output reg [AZD_CAL_ENTRIES-1:0] fc_tx_cal;
-  output reg [AZD_CHANNELS-1:0] fc_xon;
+  output wire [AZD_CHANNELS-1:0] fc_xon;
   output reg fc_ev_cal_timeout;
 
   // local buffer states
@@ -72,14 +75,14 @@ module azd_fc (
 
   // received calendar
   reg [AZD_CAL_ENTRIES-1:0] fc_rx_cal;
-  reg fc_round_seen;
   reg [TMO_W-1:0] fc_age;
-  reg fc_fresh;
-  reg fc_oob_hold;
-  reg fc_stale_q;
+  reg fc_forced;
   wire fc_round_done;
+  wire fc_lost;
+  wire fc_force_set;
   wire [AZD_CAL_ENTRIES-1:0] fc_cal_upd;
   wire [AZD_CAL_ENTRIES-1:0] fc_cal_val;
+  wire [AZD_CHANNELS-1:0] fc_exempt;
 
   integer c;
 
@@ -101,12 +104,12 @@ module azd_fc (
       end
       if (cpl_req_words >= reg_proto_xoff) fc_req_off <= 1'b1;
       else if (cpl_req_words < reg_proto_xon) fc_req_off <= 1'b0;
-      if (msg_rx_words >= reg_proto_xoff) fc_msg_off <= 1'b1;
-      else if (msg_rx_words < reg_proto_xon) fc_msg_off <= 1'b0;
+      if (msg_rx_words >= MSG_XOFF) fc_msg_off <= 1'b1;
+      else if (msg_rx_words < MSG_XON) fc_msg_off <= 1'b0;
     end
   end
 
-  // transmit calendar; the response channel always advertises room
+  // transmit calendar, the response channel always advertising room
   always @* begin
     fc_cal_nxt = {AZD_CAL_ENTRIES{1'b0}};
     for (c = 0; c < AZD_PKT_CHANNELS; c = c + 1) begin
@@ -139,16 +142,23 @@ module azd_fc (
           .fc_cal_val(fc_cal_val),
           .fc_round  (fc_round_done)
       );
+      assign fc_lost = 1'b0;
+      assign fc_exempt = {
+        {(AZD_CHANNELS - AZD_CH_AXI_RSP - 1) {1'b0}}, 1'b1, {AZD_CH_AXI_RSP{1'b0}}
+      };
       // the out-of-band inputs are not used in this build
       /* verilator lint_off UNUSEDSIGNAL */
       wire fc_unused_oob = ofr_cal_valid | (|ofr_cal) | ofr_cal_fail;
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_oob
+      // c2c: whole calendars from the out-of-band receiver
       assign fc_cal_upd = {
         {(AZD_CAL_ENTRIES - AZD_OOB_CAL_ENTRIES) {1'b0}}, {AZD_OOB_CAL_ENTRIES{ofr_cal_valid}}
       };
       assign fc_cal_val = {{(AZD_CAL_ENTRIES - AZD_OOB_CAL_ENTRIES) {1'b0}}, ofr_cal};
       assign fc_round_done = ofr_cal_valid;
+      assign fc_lost = ofr_cal_fail;
+      assign fc_exempt = {AZD_CHANNELS{1'b0}};
       // the checked beat bus carries no calendar in this build
       /* verilator lint_off UNUSEDSIGNAL */
       wire fc_unused_pc = pc_valid | (|pc_data) | (|pc_ctrl) | (|pc_good) | (|pc_bad);
@@ -156,43 +166,28 @@ module azd_fc (
     end
   endgenerate
 
-  // received states and calendar age
+  // calendar age: forced off from reset, after the age limit, while the own
+  // receiver is not aligned or after a failed out-of-band calendar, until the
+  // next complete good round
+  assign fc_force_set = !lm_link_up || fc_lost || (!fc_round_done && (fc_age >= reg_cal_timeout));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_rx_cal <= {AZD_CAL_ENTRIES{1'b0}};
-      fc_round_seen <= 1'b0;
       fc_age <= {TMO_W{1'b0}};
-      fc_fresh <= 1'b0;
-      fc_oob_hold <= 1'b0;
-      fc_stale_q <= 1'b0;
+      fc_forced <= 1'b1;
       fc_ev_cal_timeout <= 1'b0;
     end else begin
       fc_rx_cal <= (fc_rx_cal & ~fc_cal_upd) | (fc_cal_val & fc_cal_upd);
-      if (fc_round_done) begin
-        fc_round_seen <= 1'b1;
-        fc_age <= {TMO_W{1'b0}};
-      end else if (fc_age != {TMO_W{1'b1}}) begin
-        fc_age <= fc_age + 1'b1;
-      end
-      if (BUILD != AZD_BUILD_D2D) begin
-        if (ofr_cal_fail) fc_oob_hold <= 1'b1;
-        else if (ofr_cal_valid) fc_oob_hold <= 1'b0;
-      end
-      fc_fresh <= fc_round_seen && (fc_age < reg_cal_timeout) && lm_link_up && !fc_oob_hold;
-      fc_stale_q <= (fc_age >= reg_cal_timeout);
-      fc_ev_cal_timeout <= fc_round_seen && lm_link_up && !fc_stale_q && (fc_age >= reg_cal_timeout);
+      if (fc_round_done) fc_age <= {TMO_W{1'b0}};
+      else if (fc_age != {TMO_W{1'b1}}) fc_age <= fc_age + 1'b1;
+      if (fc_force_set) fc_forced <= 1'b1;
+      else if (fc_round_done) fc_forced <= 1'b0;
+      fc_ev_cal_timeout <= !fc_forced && fc_force_set;
     end
   end
 
   // xon toward the scheduler
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fc_xon <= {AZD_CHANNELS{1'b0}};
-    end else begin
-      fc_xon <= fc_rx_cal[AZD_CHANNELS-1:0] & {AZD_CHANNELS{fc_fresh}};
-      if (BUILD == AZD_BUILD_D2D) fc_xon[AZD_CH_AXI_RSP] <= 1'b1;
-      else fc_xon[AZD_CHANNELS-1:AZD_PKT_CHANNELS] <= {(AZD_CHANNELS - AZD_PKT_CHANNELS) {1'b0}};
-    end
-  end
+  assign fc_xon = (fc_rx_cal[AZD_CHANNELS-1:0] & {AZD_CHANNELS{~fc_forced}}) | fc_exempt;
 
 endmodule

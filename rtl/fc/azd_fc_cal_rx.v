@@ -20,8 +20,10 @@ module azd_fc_cal_rx (
   localparam integer NWORDS = AZD_BEAT_WORDS;
   localparam integer CAL_W = AZD_CAL_PER_WORD;
   localparam integer CNT_W = 5;
+  localparam integer IDX_W = CNT_W + 1;
   localparam integer CHUNK_W = 3;
-  localparam [CHUNK_W-1:0] LAST_CHUNK = AZD_CAL_WORDS[CHUNK_W-1:0] - 1'b1;
+  localparam integer LEVELS = 4;
+  localparam [IDX_W-1:0] LAST_CHUNK = AZD_CAL_WORDS[IDX_W-1:0] - 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -34,125 +36,100 @@ module azd_fc_cal_rx (
   output reg [AZD_CAL_ENTRIES-1:0] fc_cal_val;
   output reg fc_round;
 
-  // stage 1: control word fields
-  reg [NWORDS-1:0] cr_good_s1;
-  reg [NWORDS-1:0] cr_bad_s1;
-  reg [NWORDS-1:0] cr_rst_s1;
-  reg [NWORDS*CAL_W-1:0] cr_cal_s1;
-
-  // stage 2: per position, what the beat alone says
-  reg [NWORDS-1:0] cr_good_s2;
-  reg [NWORDS-1:0] cr_hasrst_s2;
-  reg [NWORDS-1:0] cr_lbad_s2;
-  reg [NWORDS*CNT_W-1:0] cr_cnt_s2;
-  reg [NWORDS*CAL_W-1:0] cr_cal_s2;
-  reg [NWORDS-1:0] cr_hasrst;
-  reg [NWORDS-1:0] cr_lbad;
-  reg [NWORDS*CNT_W-1:0] cr_cnt;
-  reg cr_h;
-  reg cr_b;
-  reg [CNT_W-1:0] cr_n;
-
-  // stage 3: chunk index with the state carried between beats
-  reg cr_sync;
-  reg [CHUNK_W-1:0] cr_last;
-  reg [NWORDS-1:0] cr_ok_s3;
-  reg [NWORDS*CHUNK_W-1:0] cr_chunk_s3;
-  reg [NWORDS*CAL_W-1:0] cr_cal_s3;
+  // prefix scans over the beat, one array entry per scan level
+  reg [NWORDS-1:0] cr_good;
+  reg [NWORDS-1:0] cr_bad;
+  reg [NWORDS-1:0] cr_rst;
+  reg [NWORDS*CNT_W-1:0] cr_cnt[0:LEVELS];
+  reg [NWORDS-1:0] cr_hr[0:LEVELS];
+  reg [NWORDS*CNT_W-1:0] cr_rcnt;
+  reg [NWORDS*AZD_POS_W-1:0] cr_rpos[0:LEVELS];
+  reg [NWORDS-1:0] cr_hb[0:LEVELS];
+  reg [NWORDS*AZD_POS_W-1:0] cr_bpos[0:LEVELS];
   reg [NWORDS-1:0] cr_ok;
   reg [NWORDS*CHUNK_W-1:0] cr_chunk;
-  reg [CNT_W+1:0] cr_idx;
+  reg [IDX_W-1:0] cr_idx;
+  reg cr_brk;
   reg cr_end_sync;
   reg [CHUNK_W-1:0] cr_end_last;
 
-  // stage 4: last occurrence of each chunk
-  reg [AZD_CAL_ENTRIES-1:0] cr_upd;
-  reg [AZD_CAL_ENTRIES-1:0] cr_val;
-  reg cr_round;
+  // state carried between beats and the registered per-word results
+  reg cr_sync;
+  reg [CHUNK_W-1:0] cr_last;
+  reg [NWORDS-1:0] cr_ok_q;
+  reg [NWORDS*CHUNK_W-1:0] cr_chunk_q;
+  reg [NWORDS*CAL_W-1:0] cr_cal_q;
+  reg [NWORDS-1:0] cr_hit;
+  reg [NWORDS-1:0] cr_later;
 
   integer i;
-  integer j;
+  integer l;
   integer k;
+  integer j;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cr_good_s1 <= {NWORDS{1'b0}};
-      cr_bad_s1  <= {NWORDS{1'b0}};
-      cr_rst_s1  <= {NWORDS{1'b0}};
-      cr_cal_s1  <= {(NWORDS * CAL_W) {1'b0}};
-    end else begin
-      cr_good_s1 <= {NWORDS{pc_valid}} & pc_ctrl & pc_good;
-      cr_bad_s1  <= {NWORDS{pc_valid}} & pc_bad;
-      for (i = 0; i < NWORDS; i = i + 1) begin
-        cr_rst_s1[i] <= pc_data[i*AZD_WORD_W+AZD_CW_RSTCAL];
-        cr_cal_s1[i*CAL_W+:CAL_W] <= pc_data[i*AZD_WORD_W+AZD_CW_CAL_LO+:CAL_W];
-      end
-    end
-  end
-
-  // good words since the last good reset-calendar word (or the beat start),
-  // and whether a bad word lies in that span
+  // good words counted from the beat start, and the latest good reset word
+  // and bad word at or before each position, in log2(16) levels
   always @* begin
-    cr_hasrst = {NWORDS{1'b0}};
-    cr_lbad = {NWORDS{1'b0}};
-    cr_cnt = {(NWORDS * CNT_W) {1'b0}};
+    cr_good = {NWORDS{pc_valid}} & pc_ctrl & pc_good;
+    cr_bad  = {NWORDS{pc_valid}} & pc_bad;
+    for (i = 0; i < NWORDS; i = i + 1) cr_rst[i] = pc_data[i*AZD_WORD_W+AZD_CW_RSTCAL];
     for (i = 0; i < NWORDS; i = i + 1) begin
-      cr_h = 1'b0;
-      cr_b = 1'b0;
-      cr_n = {CNT_W{1'b0}};
-      for (j = 0; j <= i; j = j + 1) begin
-        if (cr_good_s1[j] && cr_rst_s1[j]) begin
-          cr_h = 1'b1;
-          cr_b = 1'b0;
-          cr_n = {{(CNT_W - 1) {1'b0}}, 1'b1};
-        end else begin
-          if (cr_bad_s1[j]) cr_b = 1'b1;
-          if (cr_good_s1[j]) cr_n = cr_n + 1'b1;
+      cr_cnt[0][i*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, cr_good[i]};
+      cr_hr[0][i] = cr_good[i] & cr_rst[i];
+      cr_rpos[0][i*AZD_POS_W+:AZD_POS_W] = i[AZD_POS_W-1:0];
+      cr_hb[0][i] = cr_bad[i];
+      cr_bpos[0][i*AZD_POS_W+:AZD_POS_W] = i[AZD_POS_W-1:0];
+    end
+    for (l = 0; l < LEVELS; l = l + 1) begin
+      for (i = 0; i < NWORDS; i = i + 1) begin
+        cr_cnt[l+1][i*CNT_W+:CNT_W] = cr_cnt[l][i*CNT_W+:CNT_W];
+        cr_hr[l+1][i] = cr_hr[l][i];
+        cr_rpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_rpos[l][i*AZD_POS_W+:AZD_POS_W];
+        cr_hb[l+1][i] = cr_hb[l][i];
+        cr_bpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_bpos[l][i*AZD_POS_W+:AZD_POS_W];
+        if (i >= (1 << l)) begin
+          cr_cnt[l+1][i*CNT_W+:CNT_W] = cr_cnt[l][i*CNT_W+:CNT_W] +
+              cr_cnt[l][(i-(1<<l))*CNT_W+:CNT_W];
+          if (!cr_hr[l][i]) begin
+            cr_hr[l+1][i] = cr_hr[l][i-(1<<l)];
+            cr_rpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_rpos[l][(i-(1<<l))*AZD_POS_W+:AZD_POS_W];
+          end
+          if (!cr_hb[l][i]) begin
+            cr_hb[l+1][i] = cr_hb[l][i-(1<<l)];
+            cr_bpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_bpos[l][(i-(1<<l))*AZD_POS_W+:AZD_POS_W];
+          end
         end
       end
-      cr_hasrst[i] = cr_h;
-      cr_lbad[i] = cr_b;
-      cr_cnt[i*CNT_W+:CNT_W] = cr_n;
+    end
+    // good words up to and including the latest reset word
+    for (i = 0; i < NWORDS; i = i + 1) begin
+      cr_rcnt[i*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      for (j = 0; j < NWORDS; j = j + 1) begin
+        if (cr_rpos[LEVELS][i*AZD_POS_W+:AZD_POS_W] == j[AZD_POS_W-1:0])
+          cr_rcnt[i*CNT_W+:CNT_W] = cr_rcnt[i*CNT_W+:CNT_W] | cr_cnt[LEVELS][j*CNT_W+:CNT_W];
+      end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cr_good_s2 <= {NWORDS{1'b0}};
-      cr_hasrst_s2 <= {NWORDS{1'b0}};
-      cr_lbad_s2 <= {NWORDS{1'b0}};
-      cr_cnt_s2 <= {(NWORDS * CNT_W) {1'b0}};
-      cr_cal_s2 <= {(NWORDS * CAL_W) {1'b0}};
-    end else begin
-      cr_good_s2 <= cr_good_s1;
-      cr_hasrst_s2 <= cr_hasrst;
-      cr_lbad_s2 <= cr_lbad;
-      cr_cnt_s2 <= cr_cnt;
-      cr_cal_s2 <= cr_cal_s1;
-    end
-  end
-
-  // a word is usable while the chain from a good reset word is unbroken and
-  // the round has not run past its last chunk
+  // chunk index of each word and the state at the end of the beat
   always @* begin
     cr_ok = {NWORDS{1'b0}};
     cr_chunk = {(NWORDS * CHUNK_W) {1'b0}};
-    cr_idx = {(CNT_W + 2) {1'b0}};
+    cr_idx = {IDX_W{1'b0}};
+    cr_brk = 1'b0;
     for (i = 0; i < NWORDS; i = i + 1) begin
-      if (cr_hasrst_s2[i]) cr_idx = {2'b00, cr_cnt_s2[i*CNT_W+:CNT_W]} - 1'b1;
-      else cr_idx = {{(CNT_W - 1) {1'b0}}, cr_last} + {2'b00, cr_cnt_s2[i*CNT_W+:CNT_W]};
+      if (cr_hr[LEVELS][i]) begin
+        cr_idx = {1'b0, cr_cnt[LEVELS][i*CNT_W+:CNT_W]} - {1'b0, cr_rcnt[i*CNT_W+:CNT_W]};
+        cr_brk = cr_hb[LEVELS][i] &&
+            (cr_bpos[LEVELS][i*AZD_POS_W+:AZD_POS_W] > cr_rpos[LEVELS][i*AZD_POS_W+:AZD_POS_W]);
+      end else begin
+        cr_idx = {{(IDX_W - CHUNK_W) {1'b0}}, cr_last} + {1'b0, cr_cnt[LEVELS][i*CNT_W+:CNT_W]};
+        cr_brk = cr_hb[LEVELS][i] || !cr_sync;
+      end
       cr_chunk[i*CHUNK_W+:CHUNK_W] = cr_idx[CHUNK_W-1:0];
-      cr_ok[i] = cr_good_s2[i] && !cr_lbad_s2[i] && (cr_hasrst_s2[i] || cr_sync) &&
-          (cr_idx <= {{(CNT_W + 2 - CHUNK_W) {1'b0}}, LAST_CHUNK});
+      cr_ok[i] = cr_good[i] && !cr_brk && (cr_idx <= LAST_CHUNK);
     end
-    if (cr_hasrst_s2[NWORDS-1]) begin
-      cr_idx = {2'b00, cr_cnt_s2[(NWORDS-1)*CNT_W+:CNT_W]} - 1'b1;
-      cr_end_sync = !cr_lbad_s2[NWORDS-1];
-    end else begin
-      cr_idx = {{(CNT_W - 1) {1'b0}}, cr_last} + {2'b00, cr_cnt_s2[(NWORDS-1)*CNT_W+:CNT_W]};
-      cr_end_sync = cr_sync && !cr_lbad_s2[NWORDS-1];
-    end
-    cr_end_sync = cr_end_sync && (cr_idx <= {{(CNT_W + 2 - CHUNK_W) {1'b0}}, LAST_CHUNK});
+    cr_end_sync = !cr_brk && (cr_idx <= LAST_CHUNK);
     cr_end_last = cr_idx[CHUNK_W-1:0];
   end
 
@@ -160,47 +137,47 @@ module azd_fc_cal_rx (
     if (!rst_n) begin
       cr_sync <= 1'b0;
       cr_last <= {CHUNK_W{1'b0}};
-      cr_ok_s3 <= {NWORDS{1'b0}};
-      cr_chunk_s3 <= {(NWORDS * CHUNK_W) {1'b0}};
-      cr_cal_s3 <= {(NWORDS * CAL_W) {1'b0}};
+      cr_ok_q <= {NWORDS{1'b0}};
+      cr_chunk_q <= {(NWORDS * CHUNK_W) {1'b0}};
+      cr_cal_q <= {(NWORDS * CAL_W) {1'b0}};
     end else begin
-      cr_sync <= cr_end_sync;
-      cr_last <= cr_end_last;
-      cr_ok_s3 <= cr_ok;
-      cr_chunk_s3 <= cr_chunk;
-      cr_cal_s3 <= cr_cal_s2;
-    end
-  end
-
-  // entry 16k+j of chunk k sits at bit 55-j of its word
-  always @* begin
-    cr_upd   = {AZD_CAL_ENTRIES{1'b0}};
-    cr_val   = {AZD_CAL_ENTRIES{1'b0}};
-    cr_round = 1'b0;
-    for (i = 0; i < NWORDS; i = i + 1) begin
-      if (cr_ok_s3[i]) begin
-        for (k = 0; k < AZD_CAL_WORDS; k = k + 1) begin
-          if (cr_chunk_s3[i*CHUNK_W+:CHUNK_W] == k[CHUNK_W-1:0]) begin
-            for (j = 0; j < CAL_W; j = j + 1) begin
-              cr_upd[k*CAL_W+j] = 1'b1;
-              cr_val[k*CAL_W+j] = cr_cal_s3[i*CAL_W+CAL_W-1-j];
-            end
-          end
-        end
-        if (cr_chunk_s3[i*CHUNK_W+:CHUNK_W] == LAST_CHUNK) cr_round = 1'b1;
+      if (pc_valid) begin
+        cr_sync <= cr_end_sync;
+        cr_last <= cr_end_last;
+      end
+      cr_ok_q <= cr_ok;
+      cr_chunk_q <= cr_chunk;
+      for (i = 0; i < NWORDS; i = i + 1) begin
+        cr_cal_q[i*CAL_W+:CAL_W] <= pc_data[i*AZD_WORD_W+AZD_CW_CAL_LO+:CAL_W];
       end
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fc_cal_upd <= {AZD_CAL_ENTRIES{1'b0}};
-      fc_cal_val <= {AZD_CAL_ENTRIES{1'b0}};
-      fc_round   <= 1'b0;
-    end else begin
-      fc_cal_upd <= cr_upd;
-      fc_cal_val <= cr_val;
-      fc_round   <= cr_round;
+  // each chunk takes the last word of the beat that carries it, with entry
+  // 16k+j of chunk k at bit 55-j of its word
+  always @* begin
+    fc_cal_upd = {AZD_CAL_ENTRIES{1'b0}};
+    fc_cal_val = {AZD_CAL_ENTRIES{1'b0}};
+    fc_round = 1'b0;
+    cr_hit = {NWORDS{1'b0}};
+    cr_later = {NWORDS{1'b0}};
+    for (k = 0; k < AZD_CAL_WORDS; k = k + 1) begin
+      for (i = 0; i < NWORDS; i = i + 1) begin
+        cr_hit[i] = cr_ok_q[i] && (cr_chunk_q[i*CHUNK_W+:CHUNK_W] == k[CHUNK_W-1:0]);
+      end
+      for (i = 0; i < NWORDS; i = i + 1) begin
+        cr_later[i] = 1'b0;
+        for (j = i + 1; j < NWORDS; j = j + 1) cr_later[i] = cr_later[i] | cr_hit[j];
+      end
+      for (i = 0; i < NWORDS; i = i + 1) begin
+        if (cr_hit[i] && !cr_later[i]) begin
+          for (j = 0; j < CAL_W; j = j + 1) begin
+            fc_cal_upd[k*CAL_W+j] = 1'b1;
+            fc_cal_val[k*CAL_W+j] = cr_cal_q[i*CAL_W+CAL_W-1-j];
+          end
+        end
+      end
+      if (k == AZD_CAL_WORDS - 1) fc_round = |cr_hit;
     end
   end
 

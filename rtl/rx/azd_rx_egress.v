@@ -6,6 +6,7 @@ module azd_rx_egress (
     bf_row,
     bf_next,
     bf_desc,
+    bf_close,
     bf_pop,
     rn_we,
     rn_addr,
@@ -55,6 +56,7 @@ module azd_rx_egress (
   input wire [ROW_W-1:0] bf_row;
   input wire [ROW_W-1:0] bf_next;
   input wire [DESC_W-1:0] bf_desc;
+  input wire bf_close;
   output wire bf_pop;
   input wire rn_we;
   input wire [ROW_W-1:0] rn_addr;
@@ -91,6 +93,7 @@ module azd_rx_egress (
   reg eg_eop;
   reg eg_err;
   reg eg_cp;
+  reg eg_norow;
   wire [ROW_W-1:0] eg_rn_q;
   wire [ROW_W-1:0] eg_effn;
   wire eg_adv;
@@ -134,7 +137,7 @@ module azd_rx_egress (
   assign eg_issue = eg_act & eg_adv;
   assign eg_null = eg_cp | (eg_rem == {NW_W{1'b0}});
   assign eg_last = (eg_rem <= AZD_BEAT_WORDS[NW_W-1:0]);
-  assign eg_fin = ~eg_cp & eg_last;
+  assign eg_fin = eg_cp ? eg_norow : eg_last;
   assign eg_uses_n = ({1'b0, eg_rem} + {{(NW_W - AZD_POS_W + 1) {1'b0}}, eg_bank}) >
       AZD_BEAT_WORDS[NW_W:0];
   assign eg_w = eg_last ? eg_rem[AZD_POS_W:0] : AZD_BEAT_WORDS[AZD_POS_W:0];
@@ -191,6 +194,7 @@ module azd_rx_egress (
       eg_eop <= 1'b0;
       eg_err <= 1'b0;
       eg_cp <= 1'b0;
+      eg_norow <= 1'b0;
     end else if (eg_load) begin
       eg_act <= 1'b1;
       eg_ch <= bf_ch;
@@ -203,8 +207,11 @@ module azd_rx_egress (
       eg_eop <= bf_desc[D_EOP];
       eg_err <= bf_desc[D_ERR];
       eg_cp <= bf_desc[D_CP];
+      eg_norow <= bf_close;
     end else if (eg_issue) begin
-      if (eg_cp) begin
+      if (eg_cp && eg_norow) begin
+        eg_act <= 1'b0;
+      end else if (eg_cp) begin
         eg_cp <= 1'b0;
       end else if (eg_last) begin
         eg_act <= 1'b0;

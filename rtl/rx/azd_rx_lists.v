@@ -5,6 +5,7 @@ module azd_rx_lists (
     ap_ch,
     ap_id,
     ap_desc,
+    ap_close,
     rn_we,
     rn_addr,
     rn_data,
@@ -14,7 +15,8 @@ module azd_rx_lists (
     bf_ch,
     bf_row,
     bf_next,
-    bf_desc
+    bf_desc,
+    bf_close
 );
 
   // shared constants, not all used here
@@ -31,7 +33,8 @@ module azd_rx_lists (
   localparam integer CNT_W = ID_W + 1;
   localparam integer DESC_W = 17;
   localparam integer BF_DEPTH = 4;
-  localparam integer BF_W = LCH_W + 2 * AZD_POOL_ROW_W + DESC_W;
+  localparam integer BF_W = LCH_W + 2 * AZD_POOL_ROW_W + DESC_W + 1;
+  localparam integer D_CP = 16;
 
   input wire clk;
   input wire rst_n;
@@ -39,6 +42,7 @@ module azd_rx_lists (
   input wire [PORTS*LCH_W-1:0] ap_ch;
   input wire [PORTS*ID_W-1:0] ap_id;
   input wire [PORTS*DESC_W-1:0] ap_desc;
+  input wire [AZD_SLICE_CHANNELS-1:0] ap_close;
   input wire rn_we;
   input wire [AZD_POOL_ROW_W-1:0] rn_addr;
   input wire [AZD_POOL_ROW_W-1:0] rn_data;
@@ -49,12 +53,17 @@ module azd_rx_lists (
   output wire [AZD_POOL_ROW_W-1:0] bf_row;
   output wire [AZD_POOL_ROW_W-1:0] bf_next;
   output wire [DESC_W-1:0] bf_desc;
+  output wire bf_close;
 
   // per-channel lists
   reg [CNT_W-1:0] ls_cnt[0:AZD_SLICE_CHANNELS-1];
   reg [ID_W-1:0] ls_head[0:AZD_SLICE_CHANNELS-1];
   reg [ID_W-1:0] ls_tail[0:AZD_SLICE_CHANNELS-1];
-  reg [AZD_SLICE_CHANNELS-1:0] ls_hp;
+
+  // packets closed by an abort, each behind the bursts its channel holds
+  reg [AZD_SLICE_CHANNELS-1:0] ls_cpend;
+  reg [AZD_SLICE_CHANNELS-1:0] ls_cp_take;
+  wire ls_e1_close;
 
   // live value table: which link bank holds the successor of an entry
   reg [1:0] ls_lvt[0:IDS-1];
@@ -72,6 +81,7 @@ module azd_rx_lists (
   // arbiter and read stages
   reg [LCH_W-1:0] ls_rr_ptr;
   reg [AZD_SLICE_CHANNELS-1:0] ls_elig;
+  reg [AZD_SLICE_CHANNELS-1:0] ls_ap_now;
   reg ls_pick_v;
   reg [LCH_W-1:0] ls_pick;
   reg [LCH_W-1:0] ls_pick_hi;
@@ -79,6 +89,7 @@ module azd_rx_lists (
   reg ls_e1_v;
   reg [LCH_W-1:0] ls_e1_ch;
   reg ls_e2_v;
+  reg ls_e2_close;
   reg [LCH_W-1:0] ls_e2_ch;
   reg [ID_W-1:0] ls_e2_id;
   reg [1:0] ls_e2_lvt;
@@ -96,6 +107,10 @@ module azd_rx_lists (
   reg [1:0] ls_bf_rp;
   reg [2:0] ls_bf_cnt;
   wire [BF_W-1:0] ls_bf_head;
+  wire [BF_W-1:0] ls_bf_entry;
+  wire ls_bf_byp;
+  wire ls_bf_push;
+  wire ls_bf_take;
   wire [3:0] ls_bf_commit;
 
   integer k;
@@ -104,6 +119,7 @@ module azd_rx_lists (
   genvar g;
 
   assign ls_e1_id = ls_head[ls_e1_ch];
+  assign ls_e1_close = ls_e1_v && ls_cpend[ls_e1_ch] && (ls_cnt[ls_e1_ch] == 0);
 
   // append ordering inside one beat
   always @* begin
@@ -115,6 +131,7 @@ module azd_rx_lists (
     ls_desc_wa = {(SLOTS * AZD_POOL_ROW_W) {1'b0}};
     ls_byp = 1'b0;
     ls_byp_id = {ID_W{1'b0}};
+    ls_cp_take = {AZD_SLICE_CHANNELS{1'b0}};
     for (k = 0; k < PORTS; k = k + 1) begin
       if (ap_v[k]) begin
         ls_link_we[k] = (ls_cnt[ap_ch[k*LCH_W+:LCH_W]] != 0);
@@ -130,6 +147,12 @@ module azd_rx_lists (
         end
         ls_desc_we[ap_id[k*ID_W+:SLOT_W]] = 1'b1;
         ls_desc_wd[ap_id[k*ID_W+:SLOT_W]*DESC_W+:DESC_W] = ap_desc[k*DESC_W+:DESC_W];
+        // the first burst after an abort carries the close of the old packet
+        if (ls_cpend[ap_ch[k*LCH_W+:LCH_W]] && !ls_cp_take[ap_ch[k*LCH_W+:LCH_W]] &&
+            !(ls_e1_close && (ls_e1_ch == ap_ch[k*LCH_W+:LCH_W]))) begin
+          ls_cp_take[ap_ch[k*LCH_W+:LCH_W]] = 1'b1;
+          ls_desc_wd[ap_id[k*ID_W+:SLOT_W]*DESC_W+D_CP] = 1'b1;
+        end
         ls_desc_wa[ap_id[k*ID_W+:SLOT_W]*AZD_POOL_ROW_W+:AZD_POOL_ROW_W] =
             ap_id[k*ID_W+SLOT_W+:AZD_POOL_ROW_W];
         if (ls_e1_v && ls_link_we[k] && (ls_pred[k*ID_W+:ID_W] == ls_e1_id)) begin
@@ -148,22 +171,22 @@ module azd_rx_lists (
         ls_head[c] <= {ID_W{1'b0}};
         ls_tail[c] <= {ID_W{1'b0}};
       end
-      ls_hp <= {AZD_SLICE_CHANNELS{1'b0}};
+      ls_cpend <= {AZD_SLICE_CHANNELS{1'b0}};
     end else begin
+      ls_cpend <= (ls_cpend & ~ls_cp_take &
+          ~({{(AZD_SLICE_CHANNELS - 1) {1'b0}}, ls_e1_close} << ls_e1_ch)) | ap_close;
       for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) begin
         ls_cnt[c] <= ls_cnt[c]
             + {{(CNT_W - 1) {1'b0}}, (ap_v[0] && (ap_ch[0*LCH_W+:LCH_W] == c[LCH_W-1:0]))}
             + {{(CNT_W - 1) {1'b0}}, (ap_v[1] && (ap_ch[1*LCH_W+:LCH_W] == c[LCH_W-1:0]))}
             + {{(CNT_W - 1) {1'b0}}, (ap_v[2] && (ap_ch[2*LCH_W+:LCH_W] == c[LCH_W-1:0]))}
-            - {{(CNT_W - 1) {1'b0}}, (ls_e1_v && (ls_e1_ch == c[LCH_W-1:0]))};
+            - {{(CNT_W - 1) {1'b0}}, (ls_e1_v && !ls_e1_close && (ls_e1_ch == c[LCH_W-1:0]))};
       end
-      if (ls_e2_v && (ls_cnt[ls_e2_ch] != 0)) ls_head[ls_e2_ch] <= ls_e2_next;
+      if (ls_e2_v && !ls_e2_close && (ls_cnt[ls_e2_ch] != 0)) ls_head[ls_e2_ch] <= ls_e2_next;
       for (k = 0; k < PORTS; k = k + 1) begin
         if (ap_v[k]) ls_tail[ap_ch[k*LCH_W+:LCH_W]] <= ap_id[k*ID_W+:ID_W];
         if (ls_set_head[k]) ls_head[ap_ch[k*LCH_W+:LCH_W]] <= ap_id[k*ID_W+:ID_W];
       end
-      if (ls_e1_v) ls_hp[ls_e1_ch] <= 1'b1;
-      if (ls_e2_v) ls_hp[ls_e2_ch] <= 1'b0;
     end
   end
 
@@ -228,9 +251,14 @@ module azd_rx_lists (
   // round-robin pick over channels with a committed burst and a ready sink
   assign ls_bf_commit = {1'b0, ls_bf_cnt} + {3'b000, ls_e1_v} + {3'b000, ls_e2_v};
 
+  // a burst appended in this cycle can be picked for the next
   always @* begin
     for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) begin
-      ls_elig[c] = (ls_cnt[c] != 0) && chan_ready[c] && !ls_hp[c] &&
+      ls_ap_now[c] = 1'b0;
+      for (k = 0; k < PORTS; k = k + 1) begin
+        if (ap_v[k] && (ap_ch[k*LCH_W+:LCH_W] == c[LCH_W-1:0])) ls_ap_now[c] = 1'b1;
+      end
+      ls_elig[c] = ((ls_cnt[c] != 0) || ls_cpend[c] || ls_ap_now[c]) && chan_ready[c] &&
           !(ls_e1_v && (ls_e1_ch == c[LCH_W-1:0]));
     end
   end
@@ -260,6 +288,7 @@ module azd_rx_lists (
       ls_e1_v <= 1'b0;
       ls_e1_ch <= {LCH_W{1'b0}};
       ls_e2_v <= 1'b0;
+      ls_e2_close <= 1'b0;
       ls_e2_ch <= {LCH_W{1'b0}};
       ls_e2_id <= {ID_W{1'b0}};
       ls_e2_lvt <= 2'd0;
@@ -272,6 +301,7 @@ module azd_rx_lists (
         ls_rr_ptr <= ls_pick + 1'b1;
       end
       ls_e2_v <= ls_e1_v;
+      ls_e2_close <= ls_e1_close;
       ls_e2_ch <= ls_e1_ch;
       ls_e2_id <= ls_e1_id;
       ls_e2_lvt <= ls_lvt[ls_e1_id];
@@ -284,10 +314,16 @@ module azd_rx_lists (
   assign ls_e2_next = ls_e2_byp ? ls_e2_byp_id : ls_link_q[ls_e2_lvt*ID_W+:ID_W];
   assign ls_e2_desc = ls_desc_q[ls_e2_id[SLOT_W-1:0]*DESC_W+:DESC_W];
 
-  // burst queue
-  assign ls_bf_head = ls_bf_mem[ls_bf_rp];
-  assign bf_v = (ls_bf_cnt != 0);
-  assign {bf_ch, bf_row, bf_next, bf_desc} = ls_bf_head;
+  // burst queue, passed by the entry in e2 when it is empty
+  assign ls_bf_entry = ls_e2_close ?
+      {1'b1, ls_e2_ch, {(2 * AZD_POOL_ROW_W) {1'b0}}, 1'b1, {(DESC_W - 1) {1'b0}}} :
+      {1'b0, ls_e2_ch, ls_e2_id[ID_W-1:SLOT_W], ls_rn_q, ls_e2_desc};
+  assign ls_bf_byp = (ls_bf_cnt == 3'd0);
+  assign ls_bf_head = ls_bf_byp ? ls_bf_entry : ls_bf_mem[ls_bf_rp];
+  assign bf_v = !ls_bf_byp || ls_e2_v;
+  assign {bf_close, bf_ch, bf_row, bf_next, bf_desc} = ls_bf_head;
+  assign ls_bf_push = ls_e2_v && !(bf_pop && ls_bf_byp);
+  assign ls_bf_take = bf_pop && !ls_bf_byp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -296,12 +332,12 @@ module azd_rx_lists (
       ls_bf_cnt <= 3'd0;
       for (c = 0; c < BF_DEPTH; c = c + 1) ls_bf_mem[c] <= {BF_W{1'b0}};
     end else begin
-      if (ls_e2_v) begin
-        ls_bf_mem[ls_bf_wp] <= {ls_e2_ch, ls_e2_id[ID_W-1:SLOT_W], ls_rn_q, ls_e2_desc};
+      if (ls_bf_push) begin
+        ls_bf_mem[ls_bf_wp] <= ls_bf_entry;
         ls_bf_wp <= ls_bf_wp + 1'b1;
       end
-      if (bf_pop) ls_bf_rp <= ls_bf_rp + 1'b1;
-      ls_bf_cnt <= ls_bf_cnt + {2'b00, ls_e2_v} - {2'b00, bf_pop};
+      if (ls_bf_take) ls_bf_rp <= ls_bf_rp + 1'b1;
+      ls_bf_cnt <= ls_bf_cnt + {2'b00, ls_bf_push} - {2'b00, ls_bf_take};
     end
   end
 

@@ -133,6 +133,7 @@ module azd_rx_reasm (
   reg [1:0] rs_t_ob_port;
   reg [AZD_SLICE_CHANNELS-1:0] rs_t_open;
   reg [AZD_SLICE_CHANNELS-1:0] rs_t_err;
+  reg [AZD_SLICE_CHANNELS-1:0] rs_t_close;
   reg rs_t_cont;
   reg rs_t_errf;
   reg [LCH_W-1:0] rs_t_lc;
@@ -146,11 +147,10 @@ module azd_rx_reasm (
   reg [SEGS*LCH_W-1:0] rs_ap_lc;
   reg [SEGS*ID_W-1:0] rs_ap_id;
   reg [SEGS*DESC_W-1:0] rs_ap_desc;
+  reg [AZD_SLICE_CHANNELS-1:0] rs_ap_close;
 
   // words held per channel
   reg [SEGS-1:0] rs_wi_v;
-  reg [SEGS*LCH_W-1:0] rs_wi_lc;
-  reg [SEGS*SEGN_W-1:0] rs_wi_n;
   reg rs_wd_v;
   reg [LCH_W-1:0] rs_wd_lc;
   reg [SEGN_W-1:0] rs_wd_n;
@@ -167,6 +167,7 @@ module azd_rx_reasm (
   wire [ROW_W-1:0] rs_bf_next;
   wire [DESC_W-1:0] rs_bf_desc;
   wire rs_bf_pop;
+  wire rs_bf_close;
   wire [AZD_BEAT_WORDS-1:0] rs_rd_en;
   wire [AZD_BEAT_WORDS*ROW_W-1:0] rs_rd_addr;
   wire [AZD_BEAT_W-1:0] rs_rd_data;
@@ -244,6 +245,7 @@ module azd_rx_reasm (
     rs_t_ob_port = 2'd0;
     rs_t_open = rs_pk_open;
     rs_t_err = rs_pk_err;
+    rs_t_close = {AZD_SLICE_CHANNELS{1'b0}};
     rs_t_cont = 1'b0;
     rs_t_errf = 1'b0;
     rs_t_lc = {LCH_W{1'b0}};
@@ -330,14 +332,13 @@ module azd_rx_reasm (
       end
     end
 
-    // abort: the open burst ends its packet with the error flag, other open
-    // packets are flagged on their next burst
+    // abort: the open burst ends its packet with the error flag, every other
+    // open packet is closed behind the data it already has in the pool
     if (rs_in_abort) begin
       if (rs_t_ob_v) begin
-        k = {30'd0, rs_t_ob_port};
-        rs_app[k] = 1'b1;
-        rs_app_lc[k*LCH_W+:LCH_W] = rs_t_ob_lc;
-        rs_app_desc[k*DESC_W+:DESC_W] = {
+        rs_app[rs_t_ob_port] = 1'b1;
+        rs_app_lc[rs_t_ob_port*LCH_W+:LCH_W] = rs_t_ob_lc;
+        rs_app_desc[rs_t_ob_port*DESC_W+:DESC_W] = {
           rs_t_ob_cp,
           1'b1,
           1'b1,
@@ -346,9 +347,9 @@ module azd_rx_reasm (
           rs_t_ob_has ? rs_t_ob_bank : {AZD_POS_W{1'b0}}
         };
         if (rs_t_ob_prior) begin
-          rs_app_span[k] = 1'b1;
+          rs_app_span[rs_t_ob_port] = 1'b1;
         end else begin
-          rs_app_slot[k*SLOT_W+:SLOT_W] = rs_snext[SLOT_W-1:0];
+          rs_app_slot[rs_t_ob_port*SLOT_W+:SLOT_W] = rs_snext[SLOT_W-1:0];
           rs_snext = rs_snext + 1'b1;
           if (rs_t_ob_words == {NW_W{1'b0}}) begin
             rs_need_row = 1'b1;
@@ -359,7 +360,9 @@ module azd_rx_reasm (
         rs_t_err[rs_t_ob_lc] = 1'b0;
         rs_t_ob_v = 1'b0;
       end
-      rs_t_err = rs_t_err | rs_t_open;
+      rs_t_close = rs_t_open;
+      rs_t_open  = {AZD_SLICE_CHANNELS{1'b0}};
+      rs_t_err   = {AZD_SLICE_CHANNELS{1'b0}};
     end
   end
 
@@ -416,11 +419,13 @@ module azd_rx_reasm (
       rs_ap_lc <= {(SEGS * LCH_W) {1'b0}};
       rs_ap_id <= {(SEGS * ID_W) {1'b0}};
       rs_ap_desc <= {(SEGS * DESC_W) {1'b0}};
+      rs_ap_close <= {AZD_SLICE_CHANNELS{1'b0}};
     end else begin
       rs_ap_v <= rs_app;
       rs_ap_lc <= rs_app_lc;
       rs_ap_id <= rs_app_id;
       rs_ap_desc <= rs_app_desc;
+      rs_ap_close <= rs_t_close;
     end
   end
 
@@ -468,6 +473,7 @@ module azd_rx_reasm (
       .ap_ch     (rs_ap_lc),
       .ap_id     (rs_ap_id),
       .ap_desc   (rs_ap_desc),
+      .ap_close  (rs_ap_close),
       .rn_we     (rs_alloc & rs_nw_v),
       .rn_addr   (rs_nw_row),
       .rn_data   (rs_pool_row),
@@ -477,7 +483,8 @@ module azd_rx_reasm (
       .bf_ch     (rs_bf_ch),
       .bf_row    (rs_bf_row),
       .bf_next   (rs_bf_next),
-      .bf_desc   (rs_bf_desc)
+      .bf_desc   (rs_bf_desc),
+      .bf_close  (rs_bf_close)
   );
 
   azd_rx_egress rs_egress (
@@ -488,6 +495,7 @@ module azd_rx_reasm (
       .bf_row       (rs_bf_row),
       .bf_next      (rs_bf_next),
       .bf_desc      (rs_bf_desc),
+      .bf_close     (rs_bf_close),
       .bf_pop       (rs_bf_pop),
       .rn_we        (rs_alloc & rs_nw_v),
       .rn_addr      (rs_nw_row),
@@ -513,44 +521,43 @@ module azd_rx_reasm (
       .rs_ev_err_pkt(rs_ev_err_pkt)
   );
 
-  // words held per channel, updated a cycle after the events
+  // words held per channel: arrivals count from the input register, departures a cycle late
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_wi_v  <= {SEGS{1'b0}};
-      rs_wi_lc <= {(SEGS * LCH_W) {1'b0}};
-      rs_wi_n  <= {(SEGS * SEGN_W) {1'b0}};
       rs_wd_v  <= 1'b0;
       rs_wd_lc <= {LCH_W{1'b0}};
       rs_wd_n  <= {SEGN_W{1'b0}};
     end else begin
-      for (k = 0; k < SEGS; k = k + 1) begin
-        rs_wi_v[k] <= rs_in_sv[k] && (rs_in_n[k*SEGN_W+:SEGN_W] != {SEGN_W{1'b0}});
-      end
-      rs_wi_lc <= rs_in_lc;
-      rs_wi_n  <= rs_in_n;
       rs_wd_v  <= rs_wdec_v;
       rs_wd_lc <= rs_wdec_ch;
       rs_wd_n  <= rs_wdec_n;
     end
   end
 
+  always @* begin
+    for (k = 0; k < SEGS; k = k + 1) begin
+      rs_wi_v[k] = rs_in_sv[k] && (rs_in_n[k*SEGN_W+:SEGN_W] != {SEGN_W{1'b0}});
+    end
+    for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) begin
+      rs_ch_words[c*CHW_W+:CHW_W] = (rs_held[c] > {{(HELD_W - CHW_W) {1'b0}}, {CHW_W{1'b1}}}) ?
+          {CHW_W{1'b1}} : rs_held[c][CHW_W-1:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) rs_held[c] <= {HELD_W{1'b0}};
-      rs_ch_words <= {(AZD_SLICE_CHANNELS * CHW_W) {1'b0}};
     end else begin
       for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) begin
         rs_held[c] <= rs_held[c]
-            + ((rs_wi_v[0] && (rs_wi_lc[0*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_wi_n[0*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
-            + ((rs_wi_v[1] && (rs_wi_lc[1*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_wi_n[1*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
-            + ((rs_wi_v[2] && (rs_wi_lc[2*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_wi_n[2*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
+            + ((rs_wi_v[0] && (rs_in_lc[0*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
+               {{(HELD_W - SEGN_W) {1'b0}}, rs_in_n[0*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
+            + ((rs_wi_v[1] && (rs_in_lc[1*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
+               {{(HELD_W - SEGN_W) {1'b0}}, rs_in_n[1*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
+            + ((rs_wi_v[2] && (rs_in_lc[2*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
+               {{(HELD_W - SEGN_W) {1'b0}}, rs_in_n[2*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
             - ((rs_wd_v && (rs_wd_lc == c[LCH_W-1:0])) ?
                {{(HELD_W - SEGN_W) {1'b0}}, rs_wd_n} : {HELD_W{1'b0}});
-        rs_ch_words[c*CHW_W+:CHW_W] <= (rs_held[c] > {{(HELD_W - CHW_W) {1'b0}}, {CHW_W{1'b1}}}) ?
-            {CHW_W{1'b1}} : rs_held[c][CHW_W-1:0];
       end
     end
   end

@@ -23,9 +23,10 @@ module azd_rx_rowpool (
 
   localparam integer RC_W = 5;
   localparam integer USED_W = AZD_POOL_ROW_W + 1;
-  // rows that must stay free when room is advertised: the input register, the
-  // allocation stage and the registered room flag itself can each hold a beat
-  localparam integer ROOM_ROWS = 4;
+  // rows kept free while room is advertised: a beat may arrive in the cycle of
+  // the room flag or the next, two more are in the input and allocation stages,
+  // and one covers a row released too recently to be popped
+  localparam integer ROOM_ROWS = 5;
 
   input wire clk;
   input wire rst_n;
@@ -88,8 +89,8 @@ module azd_rx_rowpool (
     end
   end
 
-  // a row is released when its last segment leaves; an increment in the same
-  // cycle means a segment was added, so the row stays
+  // a row is released when its last segment leaves, unless a segment is added
+  // to it in the same cycle
   assign rp_rel_a = rp_dec_a_q && (rp_rc[rp_dec_a_row_q] == 1) &&
       !(rp_inc_v && (rp_inc_row == rp_dec_a_row_q));
   assign rp_rel_b = rp_dec_b_q && (rp_rc[rp_dec_b_row_q] == 1) &&

@@ -102,6 +102,8 @@ module tb;
   int hold_cycles = 0;
   int nchan = 32;
   int reset_at = -1;
+  int share = 0;
+  int eoplost_pm = 0;
   int resets = 0;
 
   // link stream
@@ -144,6 +146,8 @@ module tb;
   int pkts_rx = 0, pkts_rx_err = 0, pkts_exp = 0, beats_sent = 0, aborts = 0, splits = 0;
   int max_pool = 0, room_low = 0;
   longint cycle = 0;
+  longint lat_sent = -1;
+  longint lat_seen = -1;
 
   function automatic bit in_slice(int ch);
     return (ch < 64) && ((ch & 1) == SLICE);
@@ -166,6 +170,8 @@ module tb;
     end
     for (int c = 0; c < NCH; c++) begin
       if (in_slice(c) && ((c >> 1) >= nchan)) continue;
+      // share limit: a channel holding too much is not scheduled, as its xoff would do
+      if (share > 0 && in_slice(c) && rs_ch_words[12*(c>>1)+:12] > share) continue;
       if (src_left[c] > 0) cands.push_back(c);
     end
     if (cands.size() < 6 && pkts_made < pkts_total) begin
@@ -181,6 +187,7 @@ module tb;
     if (cands.size() == 0) begin
       push_idle();
       stream_done = (pkts_made >= pkts_total);
+      for (int c = 0; c < NCH; c++) if (src_left[c] > 0) stream_done = 0;
       return;
     end
     ch = cands[$urandom_range(0, cands.size()-1)];
@@ -191,7 +198,9 @@ module tb;
     el_kind.push_back(EL_BURST);
     el_ch.push_back(ch);
     el_sop.push_back(src_first[ch]);
-    el_eop.push_back(b == src_left[ch]);
+    // a lost EOP leaves the packet open, and the next SOP must close it flagged
+    el_eop.push_back((b == src_left[ch]) && (($urandom_range(0, 999
+                     ) >= eoplost_pm) || (pkts_made >= pkts_total - 200)));
     el_bytes.push_back(b % 8);
     el_err.push_back((b == src_left[ch]) && ($urandom_range(0, 99) < err_pct));
     el_word.push_back({$urandom, $urandom});
@@ -276,7 +285,7 @@ module tb;
       close_pkt(m_ob_lc, 1, 8);
       m_ob_v = 0;
     end
-    for (int c = 0; c < LCH; c++) if (m_open[c]) m_perr[c] = 1;
+    for (int c = 0; c < LCH; c++) if (m_open[c]) close_pkt(c, 1, 8);
   endtask
 
   // cut positions [p0,p1) of the next 16 stream elements into one commit beat
@@ -410,6 +419,13 @@ module tb;
     return stream_done && (el_kind.size() == 0) && (cq.size() == 0) && !d_open;
   endfunction
 
+  // every channel but the stalled one has sent and delivered all it had
+  function automatic bit others_done();
+    if (pkts_made < pkts_total) return 0;
+    for (int c = 0; c < NCH; c++) if (src_left[c] > 0 && c != 2 * stall_ch + SLICE) return 0;
+    return all_delivered(stall_ch);
+  endfunction
+
   function automatic bit all_delivered(int skip);
     for (int c = 0; c < LCH; c++) begin
       if (c == skip) continue;
@@ -444,13 +460,15 @@ module tb;
         cw_seg_err <= cb.err;
         cw_abort <= cb.abort;
         beats_sent++;
+        if (lat_sent < 0 && (cb.v & cb.last) != 0 && in_slice(cb.ch[6:0]) && cb.v[0] && cb.last[0])
+          lat_sent = cycle;
       end
       if (!rs_room) room_low++;
       m_tready <= ($urandom_range(0, 99) < tready_pct);
       for (int c = 0; c < LCH; c++) begin
         if ($urandom_range(0, 99) < flip_pct) chan_ready[c] <= ($urandom_range(0, 99) < ready_pct);
       end
-      if (stall_ch >= 0) chan_ready[stall_ch] <= !(all_sent() == 0 || !all_delivered(stall_ch));
+      if (stall_ch >= 0) chan_ready[stall_ch] <= others_done();
       if (all_sent() && cycle > hold_cycles) begin
         if (stall_ch < 0 || all_delivered(stall_ch)) begin
           chan_ready <= '1;
@@ -464,6 +482,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n && (m_tvalid || rs_room)) $fatal(1, "TEST FAILED: ports active in reset");
     if (rst_n && m_tvalid && m_tready) check_xfer();
+    if (rst_n && m_tvalid && lat_sent >= 0 && lat_seen < 0) lat_seen = cycle;
     if (rst_n) begin
       cycle++;
       if (rs_pool_used > max_pool) max_pool = rs_pool_used;
@@ -522,10 +541,11 @@ module tb;
   // stalled channel must not hold the others back
   int stall_seen = 0;
   always @(posedge clk) begin
-    if (rst_n && stall_ch >= 0 && all_sent() && all_delivered(
-            stall_ch
-        ) && exp_len[stall_ch].size() != 0)
+    if (rst_n && stall_ch >= 0 && others_done() && exp_len[stall_ch].size() != 0 && !stall_seen) begin
       stall_seen = 1;
+      $display("stalled channel holds %0d words in %0d rows", rs_ch_words[12*stall_ch+:12],
+               rs_pool_used);
+    end
   end
 
   initial begin
@@ -546,6 +566,8 @@ module tb;
     void'($value$plusargs("hold=%d", hold_cycles));
     void'($value$plusargs("nchan=%d", nchan));
     void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("share=%d", share));
+    void'($value$plusargs("eoplost_pm=%d", eoplost_pm));
     void'($urandom(seed));
     for (int c = 0; c < NCH; c++) src_left[c] = 0;
     cw_valid = 0;
@@ -566,7 +588,9 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n = 1;
     wd = 0;
-    while (!(all_sent() && all_delivered(-1) && rs_pool_used == 0)) begin
+    while (!(all_sent() && all_delivered(
+        -1
+    ) && rs_pool_used == 0)) begin
       @(posedge clk);
       wd++;
       if (wd == reset_at) begin
@@ -580,7 +604,7 @@ module tb;
         repeat (3) @(negedge clk);
         rst_n = 1;
       end
-      if (wd > 4000000)
+      if (wd > 1000000)
         $fatal(1, "TEST FAILED: watchdog, %0d of %0d packets delivered", pkts_rx, pkts_exp);
     end
     repeat (20) @(posedge clk);
@@ -595,6 +619,7 @@ module tb;
     $display(
         "beats %0d splits %0d aborts %0d resets %0d packets %0d errored %0d max pool %0d room low %0d cycles %0d",
         beats_sent, splits, aborts, resets, pkts_rx, pkts_rx_err, max_pool, room_low, cycle);
+    $display("first burst: commit to egress %0d cycles", lat_seen - lat_sent);
     $display("TEST PASSED");
     $finish;
   end

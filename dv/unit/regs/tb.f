@@ -1,0 +1,3 @@
+-Irtl/include
+rtl/regs/azd_regs.v
+dv/unit/regs/tb.sv

@@ -1,0 +1,463 @@
+`timescale 1ns / 1ps
+
+module tb;
+
+  localparam int NCNT = 22;
+  localparam int NINT = 7;
+  localparam int NCH = 67;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1 clk = ~clk;
+
+  logic [1:0] psel;
+  logic penable, pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata [2];
+  logic pready[2], pslverr[2], irq[2];
+  logic [NCNT-1:0] cnt_ev;
+  logic [NINT-1:0] int_ev;
+  logic [15:0] health, rx_lanes, blk_lock, mf_lock;
+  logic [19:0] pool_used;
+  logic [66:0] xon;
+
+  // configuration outputs
+  logic link_en[2], retrain[2], bmin_en[2];
+  logic [5:0] bmax[2], bshort[2], bmin[2];
+  logic [13:0] mf_len[2];
+  logic [ 7:0] unack [2];
+  logic [15:0] retry_tmo[2], ack_tmo[2], cal_tmo[2];
+  logic [9:0] pool_xoff[2], pool_xon[2];
+  logic [11:0] share[2], proto_xoff[2], proto_xon[2];
+  logic [NCH*12-1:0] quantum[2];
+
+  for (genvar b = 0; b < 2; b++) begin : g_dut
+    azd_regs #(
+        .BUILD(b)
+    ) dut (
+        .clk(clk),
+        .rst_n(rst_n),
+        .psel(psel[b]),
+        .penable(penable),
+        .pwrite(pwrite),
+        .paddr(paddr),
+        .pwdata(pwdata),
+        .prdata(prdata[b]),
+        .pready(pready[b]),
+        .pslverr(pslverr[b]),
+        .irq(irq[b]),
+        .reg_link_en(link_en[b]),
+        .reg_retrain(retrain[b]),
+        .reg_burst_min_en(bmin_en[b]),
+        .reg_burst_max(bmax[b]),
+        .reg_burst_short(bshort[b]),
+        .reg_burst_min(bmin[b]),
+        .reg_mf_len(mf_len[b]),
+        .reg_unack_limit(unack[b]),
+        .reg_retry_timeout(retry_tmo[b]),
+        .reg_ack_timeout(ack_tmo[b]),
+        .reg_pool_xoff(pool_xoff[b]),
+        .reg_pool_xon(pool_xon[b]),
+        .reg_share_limit(share[b]),
+        .reg_proto_xoff(proto_xoff[b]),
+        .reg_proto_xon(proto_xon[b]),
+        .reg_cal_timeout(cal_tmo[b]),
+        .reg_quantum(quantum[b]),
+        .lm_link_state(2'd2),
+        .lm_peer_state(2'd1),
+        .lm_link_fail(1'b1),
+        .lm_tx_map8(1'b0),
+        .lm_rx_map8(1'b1),
+        .lm_epoch(3'd5),
+        .lm_peer_epoch(3'd2),
+        .rt_attempts(4'd9),
+        .lm_lane_health(health),
+        .lm_peer_health(rx_lanes),
+        .lrx_blk_lock(blk_lock),
+        .lrx_mf_lock(mf_lock),
+        .rs_pool_used(pool_used),
+        .fc_xon(xon),
+        .cnt_ev(cnt_ev),
+        .int_ev(int_ev)
+    );
+  end
+
+  int checks = 0;
+
+  task automatic fail(string msg);
+    $display("TEST FAILED: %s", msg);
+    $fatal(1, "TEST FAILED: %s", msg);
+  endtask
+
+  task automatic apb(int b, bit wr, logic [11:0] a, logic [31:0] wd, output logic [31:0] rd,
+                     output logic err);
+    @(negedge clk);
+    psel = 0;
+    psel[b] = 1;
+    penable = 0;
+    pwrite = wr;
+    paddr = a;
+    pwdata = wd;
+    @(negedge clk);
+    penable = 1;
+    @(posedge clk);
+    if (!pready[b]) fail("pready low");
+    rd  = prdata[b];
+    err = pslverr[b];
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic rd_exp(int b, logic [11:0] a, logic [31:0] exp, string what);
+    logic [31:0] rd;
+    logic err;
+    apb(b, 0, a, 0, rd, err);
+    checks++;
+    if (err) fail($sformatf("build %0d %s: pslverr on read of %03x", b, what, a));
+    if (rd !== exp) fail($sformatf("build %0d %s: read %08x, expected %08x", b, what, rd, exp));
+  endtask
+
+  task automatic wr(int b, logic [11:0] a, logic [31:0] d);
+    logic [31:0] rd;
+    logic err;
+    apb(b, 1, a, d, rd, err);
+    if (err) fail($sformatf("build %0d: pslverr on write of %03x", b, a));
+  endtask
+
+  task automatic expect_err(int b, bit w, logic [11:0] a);
+    logic [31:0] rd;
+    logic err;
+    apb(b, w, a, 32'hFFFF_FFFF, rd, err);
+    checks++;
+    if (!err) fail($sformatf("build %0d: no pslverr at %03x", b, a));
+  endtask
+
+  // the values the register description gives
+  function automatic logic [31:0] reset_of(int b, logic [11:0] a);
+    case (a)
+      12'h000: return 32'h415A_4432;
+      12'h004: return b ? 32'h0000_0801 : 32'h0000_1000;
+      12'h008: return 32'h0000_0005;
+      12'h00C: return 32'h0008_0820;
+      12'h010: return 32'h0000_0800;
+      12'h014: return 32'h0000_00A0;
+      12'h018: return 32'h0000_0200;
+      12'h01C: return 32'h0000_0400;
+      12'h020: return b ? 32'h0100_013A : 32'h0080_00C2;
+      12'h024: return 32'h0000_0400;
+      12'h028: return b ? 32'h0 : 32'h0A00_0C20;
+      12'h02C: return b ? 32'h0000_0120 : 32'h0000_0040;
+      12'h060: return 32'h0;
+      12'h064: return 32'h0;
+      default: return 32'hX;
+    endcase
+  endfunction
+
+  task automatic run_build(int b);
+    logic [11:0] cfg[] = '{
+        12'h008,
+        12'h00C,
+        12'h010,
+        12'h014,
+        12'h018,
+        12'h01C,
+        12'h020,
+        12'h024,
+        12'h028,
+        12'h02C
+    };
+    logic [31:0] mask[] = '{
+        32'h5,
+        32'h3F3F3F,
+        32'h3FFF,
+        32'hFF,
+        32'hFFFF,
+        32'hFFFF,
+        32'h3FF03FF,
+        32'hFFF,
+        32'hFFF0FFF,
+        32'hFFFF
+    };
+    logic [31:0] v, e;
+    int nq = 67;
+
+    // reset values
+    foreach (cfg[i]) rd_exp(b, cfg[i], reset_of(b, cfg[i]), "reset");
+    rd_exp(b, 12'h000, reset_of(b, 12'h000), "id");
+    rd_exp(b, 12'h004, reset_of(b, 12'h004), "build");
+    rd_exp(b, 12'h060, 0, "int status reset");
+    rd_exp(b, 12'h064, 0, "int enable reset");
+    for (int q = 0; q < nq; q++) rd_exp(b, 12'h400 + 4 * q, 32'h100, "quantum reset");
+    for (int c = 0; c < NCNT; c++) rd_exp(b, 12'h100 + 4 * c, 0, "counter reset");
+    if (link_en[b] !== 1 || bmax[b] !== 32 || bshort[b] !== 8 || bmin[b] !== 8 || mf_len[b] !== 2048)
+      fail("configuration outputs after reset");
+
+    // read back of random values inside the legal ranges
+    repeat (20) begin
+      foreach (cfg[i]) begin
+        v = $urandom;
+        wr(b, cfg[i], v);
+        v &= mask[i];
+        rd_exp(b, cfg[i], v, "read back");
+      end
+    end
+
+    // outputs follow the registers
+    wr(b, 12'h00C, 32'h0010_0C28);
+    wr(b, 12'h020, 32'h0055_0123);
+    wr(b, 12'h024, 32'h0000_0ABC);
+    wr(b, 12'h02C, 32'h0000_1234);
+    wr(b, 12'h008, 32'h0000_0005);
+    wr(b, 12'h010, 32'h0000_0400);
+    wr(b, 12'h014, 32'h0000_0033);
+    if (mf_len[b] === 14'h400 || unack[b] === 8'h33)
+      fail("metaframe length taken while the link is enabled");
+    wr(b, 12'h008, 32'h0000_0004);
+    @(negedge clk);
+    if (mf_len[b] !== 14'h400 || unack[b] !== 8'h33)
+      fail("metaframe length not taken with the link disabled");
+    wr(b, 12'h008, 32'h0000_0005);
+    wr(b, 12'h010, 32'h0000_0800);
+    @(negedge clk);
+    if (mf_len[b] !== 14'h400) fail("metaframe length changed while the link is enabled");
+    if (bmax[b] !== 6'h28 || bshort[b] !== 6'h0C || bmin[b] !== 6'h10) fail("burst outputs");
+    if (pool_xoff[b] !== 10'h123 || pool_xon[b] !== 10'h055) fail("pool threshold outputs");
+    if (share[b] !== 12'hABC || cal_tmo[b] !== 16'h1234) fail("threshold outputs");
+    wr(b, 12'h018, 32'h0000_0321);
+    wr(b, 12'h01C, 32'h0000_0654);
+    wr(b, 12'h028, 32'h0222_0333);
+    if (retry_tmo[b] !== 16'h321 || ack_tmo[b] !== 16'h654 || proto_xoff[b] !== 12'h333 ||
+        proto_xon[b] !== 12'h222)
+      fail("retry and protocol outputs");
+
+    // control pulse
+    fork
+      wr(b, 12'h008, 32'h0000_0002);
+      begin
+        int seen = 0;
+        repeat (6) begin
+          @(posedge clk);
+          seen += retrain[b];
+        end
+        if (seen != 1) fail("retrain pulse");
+      end
+    join
+    rd_exp(b, 12'h008, 32'h0, "retrain reads zero, link disabled");
+    if (link_en[b] !== 0) fail("link enable output");
+    fork
+      wr(b, 12'h008, 32'h0000_0003);
+      begin
+        repeat (6) begin
+          @(posedge clk);
+          if (retrain[b]) fail("retrain pulse while the link was disabled");
+        end
+      end
+    join
+    wr(b, 12'h008, 32'h0000_0005);
+
+    // quantum table
+    for (int q = 0; q < nq; q++) wr(b, 12'h400 + 4 * q, q * 37 + 5);
+    for (int q = 0; q < nq; q++) begin
+      rd_exp(b, 12'h400 + 4 * q, (q * 37 + 5) & 12'hFFF, "quantum");
+      if (quantum[b][q*12+:12] !== ((q * 37 + 5) & 12'hFFF)) fail("quantum output");
+    end
+
+    // status
+    health = 16'hBEEF;
+    rx_lanes = 16'h00FF;
+    blk_lock = 16'h1234;
+    mf_lock = 16'h5678;
+    pool_used = {10'd300, 10'd17};
+    xon = {3'b101, 32'hCAFE_F00D, 32'h1357_9BDF};
+    rd_exp(b, 12'h040, 32'h0009_2566, "link status");
+    rd_exp(b, 12'h044, 32'h00FF_BEEF, "lane status");
+    rd_exp(b, 12'h048, 32'h5678_1234, "lane lock");
+    rd_exp(b, 12'h04C, {6'd0, 10'd300, 6'd0, 10'd17}, "pool status");
+    rd_exp(b, 12'h050, 32'h1357_9BDF, "xon 0");
+    rd_exp(b, 12'h054, 32'hCAFE_F00D, "xon 1");
+    rd_exp(b, 12'h058, 32'h5, "xon 2");
+
+    // unmapped and build-only addresses
+    expect_err(b, 0, 12'h030);
+    expect_err(b, 1, 12'h03C);
+    expect_err(b, 0, 12'h00A);
+    expect_err(b, 0, 12'h100 + 4 * NCNT);
+    expect_err(b, 1, 12'h400 + 4 * nq);
+    expect_err(b, 0, 12'hFFC);
+    expect_err(b, 1, 12'h040 + 12'h01C);
+    expect_err(b, 0, 12'h0FC);
+  endtask
+
+  // counters: each counts event cycles, saturates, clears on any write
+  task automatic run_counters();
+    int n[NCNT];
+    logic [31:0] rd;
+    logic err;
+    for (int c = 0; c < NCNT; c++) begin
+      wr(0, 12'h100 + 4 * c, $urandom);
+      wr(1, 12'h100 + 4 * c, 0);
+      n[c] = 0;
+    end
+    for (int t = 0; t < 300; t++) begin
+      @(negedge clk);
+      cnt_ev = $urandom;
+      for (int c = 0; c < NCNT; c++) n[c] += cnt_ev[c];
+    end
+    @(negedge clk);
+    cnt_ev = 0;
+    for (int c = 0; c < NCNT; c++) begin
+      rd_exp(0, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
+      rd_exp(1, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
+    end
+
+    // an event in the cycle of the clearing write is kept
+    @(negedge clk);
+    psel = 2'b01;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h100 + 4 * 3;
+    pwdata = 0;
+    @(negedge clk);
+    penable = 1;
+    cnt_ev  = 1 << 3;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    cnt_ev = 0;
+    rd_exp(0, 12'h10C, 1, "event during clear");
+
+    // saturation
+    g_dut[0].dut.reg_cnt[5] = 32'hFFFF_FFFD;
+    repeat (5) begin
+      @(negedge clk);
+      cnt_ev = 1 << 5;
+    end
+    @(negedge clk);
+    cnt_ev = 0;
+    rd_exp(0, 12'h114, 32'hFFFF_FFFF, "saturated");
+    wr(0, 12'h114, 32'h1234);
+    rd_exp(0, 12'h114, 0, "cleared");
+
+    // error counters 0 to 18 raise the counter interrupt, packet counters do not
+    wr(0, 12'h064, 1 << 6);
+    rd_exp(0, 12'h060, 32'h40, "counter interrupt after error events");
+    wr(0, 12'h060, 32'h7F);
+    rd_exp(0, 12'h060, 0, "interrupt cleared");
+    repeat (2) @(negedge clk);
+    if (irq[0]) fail("irq after clear");
+    for (int c = 19; c < NCNT; c++) begin
+      @(negedge clk);
+      cnt_ev = 1 << c;
+    end
+    @(negedge clk);
+    cnt_ev = 0;
+    rd_exp(0, 12'h060, 0, "packet counters raise no interrupt");
+    for (int c = 0; c < 19; c++) begin
+      @(negedge clk);
+      cnt_ev = 1 << c;
+      @(negedge clk);
+      cnt_ev = 0;
+      rd_exp(0, 12'h060, 32'h40, $sformatf("counter %0d interrupt", c));
+      repeat (2) @(negedge clk);
+      if (!irq[0]) fail("irq for a counted error");
+      wr(0, 12'h060, 32'h40);
+    end
+  endtask
+
+  // an access whose access phase falls in reset fails, the first one after reset works
+  task automatic run_reset();
+    logic [31:0] rd;
+    logic err;
+    wr(0, 12'h024, 32'h0000_0123);
+    @(negedge clk);
+    psel = 2'b01;
+    penable = 0;
+    pwrite = 0;
+    paddr = 12'h024;
+    rst_n = 0;
+    @(negedge clk);
+    penable = 1;
+    @(posedge clk);
+    checks++;
+    if (!pslverr[0] || prdata[0] !== 0) fail("access in reset");
+    @(negedge clk);
+    pwrite  = 1;
+    pwdata  = 32'h0000_0777;
+    penable = 0;
+    @(negedge clk);
+    penable = 1;
+    @(negedge clk);
+    penable = 0;
+    pwrite  = 0;
+    rst_n   = 1;
+    penable = 1;
+    @(posedge clk);
+    checks++;
+    if (pslverr[0] || prdata[0] !== 32'h0000_0400) fail("first access after reset");
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
+  task automatic run_interrupts();
+    logic [6:0] en, st;
+    wr(0, 12'h060, 32'h7F);
+    st = 0;
+    for (int t = 0; t < 40; t++) begin
+      en = $urandom;
+      wr(0, 12'h064, en);
+      @(negedge clk);
+      int_ev = $urandom;
+      st |= int_ev;
+      @(negedge clk);
+      int_ev = 0;
+      rd_exp(0, 12'h060, st, "interrupt status");
+      repeat (2) @(negedge clk);
+      if (irq[0] !== |(st & en)) fail("irq level");
+      en = $urandom;
+      wr(0, 12'h060, en);
+      st &= ~en;
+      rd_exp(0, 12'h060, st, "write one to clear");
+    end
+  endtask
+
+  initial begin
+    int unsigned seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    cnt_ev = 0;
+    int_ev = 0;
+    health = 0;
+    rx_lanes = 0;
+    blk_lock = 0;
+    mf_lock = 0;
+    pool_used = 0;
+    xon = 0;
+    repeat (3) @(posedge clk);
+    rst_n = 1;
+    fork
+      begin
+        run_build(0);
+        run_build(1);
+        run_counters();
+        run_interrupts();
+        run_reset();
+      end
+      begin
+        repeat (200000) @(posedge clk);
+        fail("watchdog");
+      end
+    join_any
+    $display("checks %0d", checks);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
