@@ -1,0 +1,684 @@
+module azd_burst_pack (
+    clk,
+    rst_n,
+    reg_burst_short,
+    fc_xon_msg,
+    sch_ck_valid,
+    sch_ck_data,
+    sch_ck_start,
+    sch_ck_words,
+    sch_ck_sop,
+    sch_ck_last,
+    sch_ck_eop,
+    sch_ck_eopb,
+    sch_ck_chan,
+    pk_ck_pop,
+    pk_done_words,
+    mg_tx_valid,
+    mg_tx_data,
+    pk_mg_ready,
+    map_tx_adv,
+    rt_pk_hold,
+    pk_beat_data,
+    pk_beat_ctrl,
+    pk_beat_empty
+);
+
+  // shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "azd_defs.vh"
+  `include "azd_link.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENGINES = 2;
+  localparam integer NW_W = 5;
+  localparam integer FIFO_DEPTH = 8;
+  localparam integer FIFO_PTR_W = 3;
+  localparam integer FIFO_CNT_W = 4;
+  localparam integer BANK_DEPTH = FIFO_DEPTH / 2;
+  localparam integer BANK_ADDR_W = 2;
+  localparam integer BUF_WORDS = 3 * AZD_BEAT_WORDS;
+  localparam integer BUF_LAST = BUF_WORDS - 1;
+  localparam integer POS_W = 6;
+  localparam integer GAP_MAX = 63;
+  localparam integer TAG_W = 2;
+  localparam [POS_W-1:0] BEAT_P = AZD_BEAT_WORDS[POS_W-1:0];
+  localparam [POS_W-1:0] BEAT2_P = 2 * BEAT_P;
+  localparam [POS_W-1:0] BUF_LAST_P = BUF_LAST[POS_W-1:0];
+  localparam [POS_W-1:0] BS_DEF = AZD_BURST_SHORT_DEFAULT[POS_W-1:0];
+
+  // chunk description fields
+  localparam integer M_WORDS_LO = 0;
+  localparam integer M_START_LO = 5;
+  localparam integer M_SOP = 9;
+  localparam integer M_LAST = 10;
+  localparam integer M_EOP = 11;
+  localparam integer M_EOPB_LO = 12;
+  localparam integer M_CHAN_LO = 15;
+  localparam integer META_W = 22;
+
+  // segment sources and word tags
+  localparam [1:0] SRC_E0 = 2'd0;
+  localparam [1:0] SRC_E1 = 2'd1;
+  localparam [1:0] SRC_MSG = 2'd2;
+  localparam [1:0] SRC_NONE = 2'd3;
+  localparam [TAG_W-1:0] TAG_NONE = 2'd0;
+  localparam [TAG_W-1:0] TAG_MSG = 2'd3;
+
+  localparam [AZD_WORD_W-1:0] IDLE_WORD = {AZD_CW_IDLE, AZD_EOPF_NONE, 57'd0};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [AZD_BURST_FIELD_W-1:0] reg_burst_short;
+  input wire fc_xon_msg;
+  input wire [ENGINES-1:0] sch_ck_valid;
+  input wire [ENGINES*AZD_BEAT_W-1:0] sch_ck_data;
+  input wire [ENGINES*AZD_POS_W-1:0] sch_ck_start;
+  input wire [ENGINES*NW_W-1:0] sch_ck_words;
+  input wire [ENGINES-1:0] sch_ck_sop;
+  input wire [ENGINES-1:0] sch_ck_last;
+  input wire [ENGINES-1:0] sch_ck_eop;
+  input wire [ENGINES*3-1:0] sch_ck_eopb;
+  input wire [ENGINES*AZD_CH_W-1:0] sch_ck_chan;
+  output reg [ENGINES*2-1:0] pk_ck_pop;
+  output reg [ENGINES*NW_W-1:0] pk_done_words;
+  input wire mg_tx_valid;
+  input wire [AZD_DB_W-1:0] mg_tx_data;
+  output wire pk_mg_ready;
+  input wire map_tx_adv;
+  input wire rt_pk_hold;
+  output wire [AZD_BEAT_W-1:0] pk_beat_data;
+  output wire [AZD_BEAT_WORDS-1:0] pk_beat_ctrl;
+  output wire pk_beat_empty;
+
+  genvar ge;
+  genvar gp;
+  integer i;
+
+  function [AZD_WORD_W-1:0] ctrl_word;
+    input [2:0] kind;
+    input [3:0] eopf;
+    input [AZD_CH_W-1:0] chan;
+    begin
+      ctrl_word = {AZD_WORD_W{1'b0}};
+      ctrl_word[AZD_CW_KIND_HI:AZD_CW_KIND_LO] = kind;
+      ctrl_word[AZD_CW_EOPF_HI:AZD_CW_EOPF_LO] = eopf;
+      ctrl_word[AZD_CW_CHAN_LO+:AZD_CH_W] = chan;
+    end
+  endfunction
+
+  function [3:0] eop_format;
+    input eop;
+    input [2:0] bytes;
+    begin
+      eop_format = eop ? {1'b1, bytes} : AZD_EOPF_NONE;
+    end
+  endfunction
+
+  // configuration and message channel flow control
+  reg [POS_W-1:0] pk_bs_q;
+  reg pk_msg_xon_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_bs_q <= BS_DEF;
+      pk_msg_xon_q <= 1'b0;
+    end else begin
+      pk_bs_q <= reg_burst_short;
+      pk_msg_xon_q <= fc_xon_msg;
+    end
+  end
+
+  // chunk fifos, one per engine; data in two banks so that two neighbours read together
+  wire [FIFO_CNT_W-1:0] pk_cnt[0:ENGINES-1];
+  wire [FIFO_CNT_W-1:0] pk_cb[0:ENGINES-1];
+  wire [META_W-1:0] pk_head[0:ENGINES-1];
+  wire [META_W-1:0] pk_sec[0:ENGINES-1];
+  wire [AZD_BEAT_W-1:0] pk_first_data[0:ENGINES-1];
+  wire [AZD_BEAT_W-1:0] pk_sec_data[0:ENGINES-1];
+  reg [1:0] pk_pop[0:ENGINES-1];
+
+  generate
+    for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_fifo
+      reg [META_W-1:0] meta_q[0:FIFO_DEPTH-1];
+      reg [FIFO_PTR_W-1:0] wp_q;
+      reg [FIFO_PTR_W-1:0] rp_q;
+      reg [FIFO_CNT_W-1:0] cnt_q;
+      reg [FIFO_CNT_W-1:0] cb_q;
+      reg par_q;
+      wire [FIFO_PTR_W-1:0] rp1 = rp_q + 1'b1;
+      wire wr = sch_ck_valid[ge];
+      wire [META_W-1:0] wr_meta = {
+        sch_ck_chan[ge*AZD_CH_W+:AZD_CH_W],
+        sch_ck_eopb[ge*3+:3],
+        sch_ck_eop[ge],
+        sch_ck_last[ge],
+        sch_ck_sop[ge],
+        sch_ck_start[ge*AZD_POS_W+:AZD_POS_W],
+        sch_ck_words[ge*NW_W+:NW_W]
+      };
+      wire [1:0] pop = pk_pop[ge];
+      wire [1:0] pop_lasts = {1'b0, pop[0] | pop[1] ? meta_q[rp_q][M_LAST] : 1'b0} +
+          {1'b0, pop[1] ? meta_q[rp1][M_LAST] : 1'b0};
+      wire [AZD_BEAT_W-1:0] bank_data[0:1];
+      genvar gk;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wp_q  <= {FIFO_PTR_W{1'b0}};
+          rp_q  <= {FIFO_PTR_W{1'b0}};
+          cnt_q <= {FIFO_CNT_W{1'b0}};
+          cb_q  <= {FIFO_CNT_W{1'b0}};
+          par_q <= 1'b0;
+          for (i = 0; i < FIFO_DEPTH; i = i + 1) meta_q[i] <= {META_W{1'b0}};
+        end else begin
+          if (wr) begin
+            meta_q[wp_q] <= wr_meta;
+            wp_q <= wp_q + 1'b1;
+          end
+          rp_q <= rp_q + {1'b0, pop};
+          cnt_q <= cnt_q + {{(FIFO_CNT_W - 1) {1'b0}}, wr} - {{(FIFO_CNT_W - 2) {1'b0}}, pop};
+          cb_q <= cb_q + {{(FIFO_CNT_W - 1) {1'b0}}, wr & sch_ck_last[ge]} -
+              {{(FIFO_CNT_W - 2) {1'b0}}, pop_lasts};
+          par_q <= rp_q[0];
+        end
+      end
+
+      for (gk = 0; gk < 2; gk = gk + 1) begin : g_bank
+        wire [FIFO_PTR_W-2:0] rd_addr = (rp_q[0] == gk) ? rp_q[FIFO_PTR_W-1:1] : rp1[FIFO_PTR_W-1:1];
+        azd_ram_1r1w #(
+            .DEPTH (BANK_DEPTH),
+            .WIDTH (AZD_BEAT_W),
+            .ADDR_W(BANK_ADDR_W)
+        ) u_bank (
+            .clk    (clk),
+            .wr_en  (wr && (wp_q[0] == gk)),
+            .wr_addr(wp_q[FIFO_PTR_W-1:1]),
+            .wr_data(sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
+            .rd_en  (1'b1),
+            .rd_addr(rd_addr),
+            .rd_data(bank_data[gk])
+        );
+      end
+
+      assign pk_cnt[ge] = cnt_q;
+      assign pk_cb[ge] = cb_q;
+      assign pk_head[ge] = meta_q[rp_q];
+      assign pk_sec[ge] = meta_q[rp1];
+      assign pk_first_data[ge] = par_q ? bank_data[1] : bank_data[0];
+      assign pk_sec_data[ge] = par_q ? bank_data[0] : bank_data[1];
+    end
+  endgenerate
+
+  // doorbell holding register
+  reg pk_msg_v_q;
+  reg [AZD_DB_W-1:0] pk_msg_q;
+  wire pk_msg_take;
+  assign pk_mg_ready = ~pk_msg_v_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_msg_v_q <= 1'b0;
+      pk_msg_q   <= {AZD_DB_W{1'b0}};
+    end else if (pk_msg_take) begin
+      pk_msg_v_q <= 1'b0;
+    end else if (mg_tx_valid && !pk_msg_v_q) begin
+      pk_msg_v_q <= 1'b1;
+      pk_msg_q   <= mg_tx_data;
+    end
+  end
+
+  // plan state: buffer fill after the placement in flight, before its emission
+  reg [POS_W-1:0] pk_fill_q;
+  reg [POS_W-1:0] pk_gap_q;
+  reg pk_open_q;
+  reg pk_open_e_q;
+  reg pk_pend_q;
+  reg [3:0] pk_pend_eopf_q;
+  reg pk_emit_q;
+  reg pk_turn_q;
+  reg pk_msg_blk_q;
+  reg [1:0] pk_out_cnt_q;
+
+  wire pk_adv = map_tx_adv & ~rt_pk_hold;
+
+  function [POS_W-1:0] sat_add;
+    input [POS_W-1:0] a;
+    input [POS_W-1:0] b;
+    reg [POS_W:0] s;
+    begin
+      s = {1'b0, a} + {1'b0, b};
+      sat_add = s[POS_W] ? GAP_MAX[POS_W-1:0] : s[POS_W-1:0];
+    end
+  endfunction
+
+  // the emission in flight
+  wire pk_fill_lt = pk_fill_q < BEAT_P;
+  wire [POS_W-1:0] pk_f0 = !pk_emit_q ? pk_fill_q : (pk_fill_lt ? {POS_W{1'b0}} : pk_fill_q - BEAT_P);
+  wire [POS_W-1:0] pk_g0 = (pk_emit_q && pk_fill_lt) ? sat_add(pk_gap_q, BEAT_P - pk_fill_q) : pk_gap_q;
+  wire pk_p0 = pk_pend_q && !(pk_emit_q && pk_fill_lt);
+  wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_adv} + {1'b0, pk_emit_q};
+  wire pk_emit_d = pk_out_cnt_d < 2'd2;
+  wire [POS_W-1:0] pk_lim = pk_emit_d ? BEAT2_P : BEAT_P;
+
+  // slot a
+  wire [ENGINES-1:0] pk_avail_a;
+  assign pk_avail_a[0] = (pk_cnt[0] != 0) && (pk_cb[0] != 0);
+  assign pk_avail_a[1] = (pk_cnt[1] != 0) && (pk_cb[1] != 0);
+
+  reg [1:0] a_src;
+  reg a_cont;
+  reg a_start;
+  reg a_pad;
+  reg [POS_W-1:0] a_padw;
+  reg [META_W-1:0] a_meta;
+  reg [POS_W-1:0] a_n;
+  reg [POS_W-1:0] a_cpos;
+  reg [POS_W-1:0] a_dpos;
+  reg [POS_W-1:0] f1;
+  reg [POS_W-1:0] g1;
+  reg open1;
+  reg oe1;
+  reg p1;
+  reg [3:0] pe1;
+  reg turn1;
+  reg blk1;
+  reg [ENGINES-1:0] took_a;
+  reg a_msg;
+  reg [3:0] a_eopf;
+
+  // slot b
+  reg [1:0] b_src;
+  reg b_sec;
+  reg b_cont;
+  reg b_start;
+  reg b_pad;
+  reg [POS_W-1:0] b_padw;
+  reg [META_W-1:0] b_meta;
+  reg [POS_W-1:0] b_n;
+  reg [POS_W-1:0] b_cpos;
+  reg [POS_W-1:0] b_dpos;
+  reg [POS_W-1:0] f2;
+  reg [POS_W-1:0] g2;
+  reg open2;
+  reg oe2;
+  reg p2;
+  reg [3:0] pe2;
+  reg turn2;
+  reg blk2;
+  reg [ENGINES-1:0] took_b;
+  reg b_msg;
+  reg [3:0] b_eopf;
+  reg [ENGINES-1:0] avail_b;
+
+  reg [POS_W:0] len;
+  reg [POS_W-1:0] room;
+  reg msg_ok;
+
+  always @* begin
+    // slot a: continue the open burst, else start one, else pad toward BurstShort
+    a_src = SRC_NONE;
+    a_cont = 1'b0;
+    a_start = 1'b0;
+    a_pad = 1'b0;
+    a_msg = 1'b0;
+    a_padw = (pk_g0 < pk_bs_q) ? pk_bs_q - pk_g0 : {POS_W{1'b0}};
+    msg_ok = pk_msg_v_q && pk_msg_xon_q && (!pk_msg_blk_q || !(|pk_avail_a));
+    if (pk_open_q) a_src = {1'b0, pk_open_e_q};
+    else if (msg_ok) a_src = SRC_MSG;
+    else if (pk_avail_a[pk_turn_q]) a_src = {1'b0, pk_turn_q};
+    else if (pk_avail_a[!pk_turn_q]) a_src = {1'b0, !pk_turn_q};
+    a_meta = (a_src == SRC_E1) ? pk_head[1] : pk_head[0];
+    a_n = (a_src == SRC_MSG) ? 6'd1 : {1'b0, a_meta[M_WORDS_LO+:NW_W]};
+    room = BUF_LAST_P - pk_f0;
+    if (pk_open_q) begin
+      a_cont = (pk_cnt[pk_open_e_q] != 0) && (a_n <= room);
+      len = {1'b0, a_n};
+      a_cpos = pk_f0;
+      a_dpos = pk_f0;
+    end else begin
+      len = {1'b0, a_padw} + {1'b0, a_n} + 1'b1;
+      a_cpos = pk_f0 + a_padw;
+      a_dpos = a_cpos + 1'b1;
+      if ((a_src != SRC_NONE) && (pk_f0 < pk_lim)) begin
+        if (len <= {1'b0, room}) a_start = 1'b1;
+        else if ((a_padw != 0) && (room != 0)) a_pad = 1'b1;
+      end
+    end
+    a_msg = a_start && (a_src == SRC_MSG);
+    a_eopf = a_msg ? {1'b1, 3'b000} : eop_format(a_meta[M_EOP], a_meta[M_EOPB_LO+:3]);
+    took_a[0] = (a_cont || a_start) && (a_src == SRC_E0);
+    took_a[1] = (a_cont || a_start) && (a_src == SRC_E1);
+
+    f1 = pk_f0;
+    g1 = pk_g0;
+    open1 = pk_open_q;
+    oe1 = pk_open_e_q;
+    p1 = pk_p0;
+    pe1 = pk_pend_eopf_q;
+    turn1 = pk_turn_q;
+    blk1 = pk_msg_blk_q;
+    if (a_cont || a_start) begin
+      f1 = pk_f0 + len[POS_W-1:0];
+      g1 = a_cont ? sat_add(pk_g0, a_n) : a_n;
+      open1 = !a_msg && !a_meta[M_LAST];
+      oe1 = a_src[0];
+      p1 = a_msg || a_meta[M_LAST];
+      pe1 = a_eopf;
+      if (a_start) begin
+        turn1 = a_msg ? pk_turn_q : !a_src[0];
+        blk1  = a_msg;
+      end
+    end else if (a_pad) begin
+      f1 = pk_f0 + ((a_padw < room) ? a_padw : room);
+      g1 = sat_add(pk_g0, (a_padw < room) ? a_padw : room);
+      p1 = 1'b0;
+    end
+
+    // slot b, only after a continuation or a start in slot a
+    avail_b[0] = took_a[0] ? ((pk_cnt[0] >= 2) && (pk_cb[0] >= 2)) : pk_avail_a[0];
+    avail_b[1] = took_a[1] ? ((pk_cnt[1] >= 2) && (pk_cb[1] >= 2)) : pk_avail_a[1];
+    b_src = SRC_NONE;
+    b_cont = 1'b0;
+    b_start = 1'b0;
+    b_pad = 1'b0;
+    b_msg = 1'b0;
+    b_padw = (g1 < pk_bs_q) ? pk_bs_q - g1 : {POS_W{1'b0}};
+    msg_ok = pk_msg_v_q && !a_msg && pk_msg_xon_q && (!blk1 || !(|avail_b));
+    if (a_cont || a_start) begin
+      if (open1) b_src = {1'b0, oe1};
+      else if (msg_ok) b_src = SRC_MSG;
+      else if (avail_b[turn1]) b_src = {1'b0, turn1};
+      else if (avail_b[!turn1]) b_src = {1'b0, !turn1};
+    end
+    b_sec = (b_src != SRC_MSG) && took_a[b_src[0]];
+    b_meta = b_src[0] ? (b_sec ? pk_sec[1] : pk_head[1]) : (b_sec ? pk_sec[0] : pk_head[0]);
+    b_n = (b_src == SRC_MSG) ? 6'd1 : {1'b0, b_meta[M_WORDS_LO+:NW_W]};
+    room = BUF_LAST_P - f1;
+    if (open1) begin
+      b_cont = (b_src != SRC_NONE) && (pk_cnt[oe1] > {3'd0, b_sec}) && (b_n <= room);
+      len = {1'b0, b_n};
+      b_cpos = f1;
+      b_dpos = f1;
+    end else begin
+      len = {1'b0, b_padw} + {1'b0, b_n} + 1'b1;
+      b_cpos = f1 + b_padw;
+      b_dpos = b_cpos + 1'b1;
+      if ((b_src != SRC_NONE) && (f1 < pk_lim)) begin
+        if (len <= {1'b0, room}) b_start = 1'b1;
+        else if ((b_padw != 0) && (room != 0)) b_pad = 1'b1;
+      end
+    end
+    b_msg = b_start && (b_src == SRC_MSG);
+    b_eopf = b_msg ? {1'b1, 3'b000} : eop_format(b_meta[M_EOP], b_meta[M_EOPB_LO+:3]);
+    took_b[0] = (b_cont || b_start) && (b_src == SRC_E0);
+    took_b[1] = (b_cont || b_start) && (b_src == SRC_E1);
+
+    f2 = f1;
+    g2 = g1;
+    open2 = open1;
+    oe2 = oe1;
+    p2 = p1;
+    pe2 = pe1;
+    turn2 = turn1;
+    blk2 = blk1;
+    if (b_cont || b_start) begin
+      f2 = f1 + len[POS_W-1:0];
+      g2 = b_cont ? sat_add(g1, b_n) : b_n;
+      open2 = !b_msg && !b_meta[M_LAST];
+      oe2 = b_src[0];
+      p2 = b_msg || b_meta[M_LAST];
+      pe2 = b_eopf;
+      if (b_start) begin
+        turn2 = b_msg ? turn1 : !b_src[0];
+        blk2  = b_msg;
+      end
+    end else if (b_pad) begin
+      f2 = f1 + ((b_padw < room) ? b_padw : room);
+      g2 = sat_add(g1, (b_padw < room) ? b_padw : room);
+      p2 = 1'b0;
+    end
+
+    pk_pop[0] = {1'b0, took_a[0]} + {1'b0, took_b[0]};
+    pk_pop[1] = {1'b0, took_a[1]} + {1'b0, took_b[1]};
+  end
+
+  assign pk_msg_take = a_msg | b_msg;
+
+  // placement registers, one set per slot
+  reg [1:0] pa_v_q;
+  reg [1:0] pa_src_q[0:1];
+  reg [1:0] pa_sec_q;
+  reg [1:0] pa_hasc_q;
+  reg [POS_W-1:0] pa_cpos_q[0:1];
+  reg [AZD_WORD_W-1:0] pa_ctrl_q[0:1];
+  reg [POS_W-1:0] pa_dpos_q[0:1];
+  reg [POS_W-1:0] pa_n_q[0:1];
+  reg [AZD_POS_W-1:0] pa_rot_q[0:1];
+  reg [1:0] pa_close_q;
+  reg [3:0] pa_ceopf_q[0:1];
+  reg [AZD_DB_W-1:0] pa_msg_q;
+
+  wire [AZD_POS_W-1:0] a_start_bank = (a_src == SRC_MSG) ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] b_start_bank = (b_src == SRC_MSG) ? {AZD_POS_W{1'b0}} : b_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_CH_W-1:0] a_chan = a_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : a_meta[M_CHAN_LO+:AZD_CH_W];
+  wire [AZD_CH_W-1:0] b_chan = b_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : b_meta[M_CHAN_LO+:AZD_CH_W];
+  wire a_sop = a_msg || a_meta[M_SOP];
+  wire b_sop = b_msg || b_meta[M_SOP];
+  wire [3:0] a_open_eopf = ((a_padw == 0) && pk_p0) ? pk_pend_eopf_q : AZD_EOPF_NONE;
+  wire [3:0] b_open_eopf = ((b_padw == 0) && p1) ? pe1 : AZD_EOPF_NONE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_fill_q <= {POS_W{1'b0}};
+      pk_gap_q <= GAP_MAX[POS_W-1:0];
+      pk_open_q <= 1'b0;
+      pk_open_e_q <= 1'b0;
+      pk_pend_q <= 1'b0;
+      pk_pend_eopf_q <= AZD_EOPF_NONE;
+      pk_emit_q <= 1'b1;
+      pk_turn_q <= 1'b0;
+      pk_msg_blk_q <= 1'b0;
+      pk_out_cnt_q <= 2'd1;
+      pa_v_q <= 2'b00;
+      pa_sec_q <= 2'b00;
+      pa_hasc_q <= 2'b00;
+      pa_close_q <= 2'b00;
+      for (i = 0; i < 2; i = i + 1) begin
+        pa_src_q[i]   <= SRC_NONE;
+        pa_cpos_q[i]  <= {POS_W{1'b0}};
+        pa_ctrl_q[i]  <= {AZD_WORD_W{1'b0}};
+        pa_dpos_q[i]  <= {POS_W{1'b0}};
+        pa_n_q[i]     <= {POS_W{1'b0}};
+        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
+        pa_ceopf_q[i] <= AZD_EOPF_NONE;
+      end
+      pa_msg_q <= {AZD_DB_W{1'b0}};
+    end else begin
+      pk_fill_q <= f2;
+      pk_gap_q <= g2;
+      pk_open_q <= open2;
+      pk_open_e_q <= oe2;
+      pk_pend_q <= p2;
+      pk_pend_eopf_q <= pe2;
+      pk_emit_q <= pk_emit_d;
+      pk_turn_q <= turn2;
+      pk_msg_blk_q <= blk2;
+      pk_out_cnt_q <= pk_out_cnt_d;
+
+      pa_v_q <= {b_cont | b_start, a_cont | a_start};
+      pa_src_q[0] <= a_src;
+      pa_src_q[1] <= b_src;
+      pa_sec_q <= {b_sec, 1'b0};
+      pa_hasc_q <= {b_start, a_start};
+      pa_cpos_q[0] <= a_cpos;
+      pa_cpos_q[1] <= b_cpos;
+      pa_ctrl_q[0] <= ctrl_word({2'b11, a_sop}, a_open_eopf, a_chan);
+      pa_ctrl_q[1] <= ctrl_word({2'b11, b_sop}, b_open_eopf, b_chan);
+      pa_dpos_q[0] <= a_dpos;
+      pa_dpos_q[1] <= b_dpos;
+      pa_n_q[0] <= a_n;
+      pa_n_q[1] <= b_n;
+      pa_rot_q[0] <= a_start_bank - a_dpos[AZD_POS_W-1:0];
+      pa_rot_q[1] <= b_start_bank - b_dpos[AZD_POS_W-1:0];
+      pa_close_q <= {b_msg | b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_ceopf_q[0] <= a_eopf;
+      pa_ceopf_q[1] <= b_eopf;
+      if (pk_msg_take) pa_msg_q <= pk_msg_q;
+    end
+  end
+
+  // chunk pops reach the scheduler as credits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pk_ck_pop <= {ENGINES * 2{1'b0}};
+    else pk_ck_pop <= {pk_pop[1], pk_pop[0]};
+  end
+
+  // placement: rotate each slot's chunk and merge it into the packing buffer
+  reg [AZD_WORD_W-1:0] pk_buf_q[0:BUF_WORDS-1];
+  reg [BUF_WORDS-1:0] pk_bctl_q;
+  reg [TAG_W-1:0] pk_btag_q[0:BUF_WORDS-1];
+
+  wire [AZD_BEAT_W-1:0] pa_rot_data[0:1];
+  generate
+    for (gp = 0; gp < 2; gp = gp + 1) begin : g_slot
+      wire [AZD_BEAT_W-1:0] msg_beat = {{(AZD_BEAT_W - AZD_DB_W) {1'b0}}, pa_msg_q};
+      wire [AZD_BEAT_W-1:0] e0_data = pa_sec_q[gp] ? pk_sec_data[0] : pk_first_data[0];
+      wire [AZD_BEAT_W-1:0] e1_data = pa_sec_q[gp] ? pk_sec_data[1] : pk_first_data[1];
+      wire [AZD_BEAT_W-1:0] chunk = (pa_src_q[gp] == SRC_MSG) ? msg_beat : (pa_src_q[gp] == SRC_E1) ? e1_data : e0_data;
+      wire [2*AZD_BEAT_W-1:0] twice = {chunk, chunk};
+      assign pa_rot_data[gp] = twice[pa_rot_q[gp]*AZD_WORD_W+:AZD_BEAT_W];
+    end
+  endgenerate
+
+  reg [AZD_WORD_W-1:0] pw[0:BUF_WORDS-1];
+  reg [BUF_WORDS-1:0] pc;
+  reg [TAG_W-1:0] pt[0:BUF_WORDS-1];
+  integer s;
+  reg [POS_W-1:0] pos;
+  reg [POS_W:0] dend;
+
+  always @* begin
+    for (i = 0; i < BUF_WORDS; i = i + 1) begin
+      pw[i] = pk_buf_q[i];
+      pc[i] = pk_bctl_q[i];
+      pt[i] = pk_btag_q[i];
+    end
+    for (s = 0; s < 2; s = s + 1) begin
+      dend = {1'b0, pa_dpos_q[s]} + {1'b0, pa_n_q[s]};
+      for (i = 0; i < BUF_WORDS; i = i + 1) begin
+        pos = i[POS_W-1:0];
+        if (pa_v_q[s] && (pos >= pa_dpos_q[s]) && ({1'b0, pos} < dend)) begin
+          pw[i] = pa_rot_data[s][(i%AZD_BEAT_WORDS)*AZD_WORD_W+:AZD_WORD_W];
+          pc[i] = 1'b0;
+          pt[i] = (pa_src_q[s] == SRC_MSG) ? TAG_MSG : {pa_src_q[s][0], ~pa_src_q[s][0]};
+        end
+        if (pa_v_q[s] && pa_hasc_q[s] && (pos == pa_cpos_q[s])) begin
+          pw[i] = pa_ctrl_q[s];
+          pc[i] = 1'b1;
+          pt[i] = TAG_NONE;
+        end
+        if (pa_v_q[s] && pa_close_q[s] && ({1'b0, pos} == dend)) begin
+          pw[i] = {AZD_CW_IDLE, pa_ceopf_q[s], 57'd0};
+          pc[i] = 1'b1;
+          pt[i] = TAG_NONE;
+        end
+      end
+    end
+  end
+
+  // emission into the output queue
+  reg [AZD_BEAT_W-1:0] pk_new_data;
+  reg [AZD_BEAT_WORDS-1:0] pk_new_ctrl;
+  reg pk_new_empty;
+  reg [NW_W-1:0] pk_new_cnt0;
+  reg [NW_W-1:0] pk_new_cnt1;
+  always @* begin
+    pk_new_empty = 1'b1;
+    pk_new_cnt0  = {NW_W{1'b0}};
+    pk_new_cnt1  = {NW_W{1'b0}};
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+      pk_new_data[i*AZD_WORD_W+:AZD_WORD_W] = pw[i];
+      pk_new_ctrl[i] = pc[i];
+      if (!pc[i] || (pw[i] != IDLE_WORD)) pk_new_empty = 1'b0;
+      pk_new_cnt0 = pk_new_cnt0 + {{(NW_W - 1) {1'b0}}, pt[i] == 2'd1};
+      pk_new_cnt1 = pk_new_cnt1 + {{(NW_W - 1) {1'b0}}, pt[i] == 2'd2};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BUF_WORDS; i = i + 1) begin
+        pk_buf_q[i]  <= IDLE_WORD;
+        pk_btag_q[i] <= TAG_NONE;
+      end
+      pk_bctl_q <= {BUF_WORDS{1'b1}};
+    end else begin
+      for (i = 0; i < BUF_WORDS; i = i + 1) begin
+        if (!pk_emit_q) begin
+          pk_buf_q[i]  <= pw[i];
+          pk_btag_q[i] <= pt[i];
+          pk_bctl_q[i] <= pc[i];
+        end else if (i < BUF_WORDS - AZD_BEAT_WORDS) begin
+          pk_buf_q[i]  <= pw[i+AZD_BEAT_WORDS];
+          pk_btag_q[i] <= pt[i+AZD_BEAT_WORDS];
+          pk_bctl_q[i] <= pc[i+AZD_BEAT_WORDS];
+        end else begin
+          pk_buf_q[i]  <= IDLE_WORD;
+          pk_btag_q[i] <= TAG_NONE;
+          pk_bctl_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // two-entry output queue; the head is the packer output and never runs dry
+  reg [AZD_BEAT_W-1:0] pk_o_data_q[0:1];
+  reg [AZD_BEAT_WORDS-1:0] pk_o_ctrl_q[0:1];
+  reg [1:0] pk_o_empty_q;
+  reg [NW_W-1:0] pk_o_cnt0_q[0:1];
+  reg [NW_W-1:0] pk_o_cnt1_q[0:1];
+
+  wire pk_o_to0 = (pk_out_cnt_q == 2'd1) ? pk_adv : 1'b0;
+  wire pk_o_to1 = (pk_out_cnt_q == 2'd1) ? !pk_adv : pk_adv;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < 2; i = i + 1) begin
+        pk_o_data_q[i] <= {AZD_BEAT_WORDS{IDLE_WORD}};
+        pk_o_ctrl_q[i] <= {AZD_BEAT_WORDS{1'b1}};
+        pk_o_cnt0_q[i] <= {NW_W{1'b0}};
+        pk_o_cnt1_q[i] <= {NW_W{1'b0}};
+      end
+      pk_o_empty_q  <= 2'b11;
+      pk_done_words <= {ENGINES * NW_W{1'b0}};
+    end else begin
+      if (pk_adv && (pk_out_cnt_q == 2'd2)) begin
+        pk_o_data_q[0] <= pk_o_data_q[1];
+        pk_o_ctrl_q[0] <= pk_o_ctrl_q[1];
+        pk_o_empty_q[0] <= pk_o_empty_q[1];
+        pk_o_cnt0_q[0] <= pk_o_cnt0_q[1];
+        pk_o_cnt1_q[0] <= pk_o_cnt1_q[1];
+      end
+      if (pk_emit_q && pk_o_to0) begin
+        pk_o_data_q[0] <= pk_new_data;
+        pk_o_ctrl_q[0] <= pk_new_ctrl;
+        pk_o_empty_q[0] <= pk_new_empty;
+        pk_o_cnt0_q[0] <= pk_new_cnt0;
+        pk_o_cnt1_q[0] <= pk_new_cnt1;
+      end
+      if (pk_emit_q && pk_o_to1) begin
+        pk_o_data_q[1] <= pk_new_data;
+        pk_o_ctrl_q[1] <= pk_new_ctrl;
+        pk_o_empty_q[1] <= pk_new_empty;
+        pk_o_cnt0_q[1] <= pk_new_cnt0;
+        pk_o_cnt1_q[1] <= pk_new_cnt1;
+      end
+      pk_done_words <= pk_adv ? {pk_o_cnt1_q[0], pk_o_cnt0_q[0]} : {ENGINES * NW_W{1'b0}};
+    end
+  end
+
+  assign pk_beat_data  = pk_o_data_q[0];
+  assign pk_beat_ctrl  = pk_o_ctrl_q[0];
+  assign pk_beat_empty = pk_o_empty_q[0];
+
+endmodule

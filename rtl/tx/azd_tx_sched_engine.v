@@ -1,0 +1,416 @@
+module azd_tx_sched_engine (
+    clk,
+    rst_n,
+    cfg_bmax_b,
+    cfg_bmm_b,
+    cfg_bpm_b,
+    cfg_min_en,
+    cfg_win,
+    sch_quantum,
+    sch_xon,
+    sch_rec_bytes,
+    sch_rec_end,
+    sch_rec_sop,
+    sch_take_valid,
+    sch_take_slot,
+    sch_take_bytes,
+    sch_take_last,
+    sch_rd_valid,
+    sch_rd_slot,
+    sch_rd_words,
+    sch_ck_valid,
+    sch_ck_slot,
+    sch_ck_words,
+    sch_ck_sop,
+    sch_ck_last,
+    sch_ck_eop,
+    sch_ck_eopb,
+    pk_pop,
+    pk_done_words,
+    sch_round,
+    sch_round_end,
+    sch_peer_round,
+    sch_peer_round_end
+);
+
+  // shared definitions, most of them unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "azd_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer SLOTS = AZD_SLICE_CHANNELS + 1;
+  localparam integer SLOT_W = 6;
+  localparam integer REC_W = 12;
+  localparam integer Q_W = 12;
+  localparam integer DEF_W = 14;
+  localparam integer NW_W = 5;
+  localparam integer BW_W = 7;
+  localparam integer WIN_W = 8;
+  localparam integer CRED_W = 4;
+  localparam integer CREDITS = 8;
+  localparam integer RND_W = 2;
+  localparam integer BF_DEPTH = 16;
+  localparam integer BF_PTR_W = 4;
+  localparam integer BF_CNT_W = 5;
+  localparam integer ENG_WIN = 8 * AZD_BEAT_WORDS;
+  localparam [DEF_W-1:0] DEF_MAX = {DEF_W{1'b1}};
+  localparam [BW_W-1:0] BEAT_BW = AZD_BEAT_WORDS[BW_W-1:0];
+  localparam [NW_W-1:0] BEAT_NW = AZD_BEAT_WORDS[NW_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [REC_W-1:0] cfg_bmax_b;
+  input wire [REC_W-1:0] cfg_bmm_b;
+  input wire [REC_W-1:0] cfg_bpm_b;
+  input wire cfg_min_en;
+  input wire [WIN_W-1:0] cfg_win;
+  input wire [SLOTS*Q_W-1:0] sch_quantum;
+  input wire [SLOTS-1:0] sch_xon;
+  input wire [SLOTS*REC_W-1:0] sch_rec_bytes;
+  input wire [SLOTS-1:0] sch_rec_end;
+  input wire [SLOTS-1:0] sch_rec_sop;
+  output wire sch_take_valid;
+  output wire [SLOT_W-1:0] sch_take_slot;
+  output wire [REC_W-1:0] sch_take_bytes;
+  output wire sch_take_last;
+  output wire sch_rd_valid;
+  output wire [SLOT_W-1:0] sch_rd_slot;
+  output wire [NW_W-1:0] sch_rd_words;
+  output reg sch_ck_valid;
+  output reg [SLOT_W-1:0] sch_ck_slot;
+  output reg [NW_W-1:0] sch_ck_words;
+  output reg sch_ck_sop;
+  output reg sch_ck_last;
+  output reg sch_ck_eop;
+  output reg [2:0] sch_ck_eopb;
+  input wire [1:0] pk_pop;
+  input wire [NW_W-1:0] pk_done_words;
+  output reg [RND_W-1:0] sch_round;
+  output wire sch_round_end;
+  input wire [RND_W-1:0] sch_peer_round;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire sch_peer_round_end;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  integer i;
+  genvar gs;
+
+  // burst sizing per slot
+  wire [SLOTS-1:0] sch_sizable;
+  wire [SLOTS-1:0] sch_last;
+  wire [SLOTS-1:0] sch_elig;
+  wire [REC_W-1:0] sch_size[0:SLOTS-1];
+
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_size
+      wire [REC_W-1:0] rb = sch_rec_bytes[gs*REC_W+:REC_W];
+      wire re = sch_rec_end[gs];
+      wire big = cfg_min_en ? (rb >= cfg_bpm_b) : (rb >= cfg_bmax_b);
+      wire mid = cfg_min_en && re && (rb > cfg_bmax_b) && !big;
+      wire rest = re && (rb != {REC_W{1'b0}}) && (rb <= cfg_bmax_b) && !big;
+      assign sch_size[gs] = big ? cfg_bmax_b : (mid ? cfg_bmm_b : rb);
+      assign sch_sizable[gs] = big | mid | rest;
+      assign sch_last[gs] = re && (rb == sch_size[gs]);
+      assign sch_elig[gs] = sch_sizable[gs] & sch_xon[gs];
+    end
+  endgenerate
+
+  // engine state
+  reg [SLOT_W-1:0] sch_cur_q;
+  reg sch_act_q;
+  reg [DEF_W-1:0] sch_def_q;
+  reg [BW_W-1:0] sch_cont_q;
+  reg [SLOT_W-1:0] sch_cont_slot_q;
+  reg sch_cont_eop_q;
+  reg [2:0] sch_cont_eopb_q;
+  reg [CRED_W-1:0] sch_cred_q;
+  reg [WIN_W-1:0] sch_infl_q[0:SLOTS-1];
+  reg [DEF_W-1:0] sch_dfc_q[0:SLOTS-1];
+  reg [DEF_W-1:0] sch_dq_q[0:SLOTS-1];
+
+  // ring search state
+  reg [SLOT_W-1:0] sch_srch_q;
+  reg sch_wb_q;
+  reg sch_cand_v_q;
+  reg [SLOT_W-1:0] sch_cand_q;
+  reg [DEF_W-1:0] sch_cand_def_q;
+
+  // deficit plus quantum, saturating, ready for the next visit
+  generate
+    for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_dq
+      wire [DEF_W:0] sum = {1'b0, sch_dfc_q[gs]} + {{(DEF_W + 1 - Q_W) {1'b0}}, sch_quantum[gs*Q_W+:Q_W]};
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) sch_dq_q[gs] <= {DEF_W{1'b0}};
+        else sch_dq_q[gs] <= sum[DEF_W] ? DEF_MAX : sum[DEF_W-1:0];
+      end
+    end
+  endgenerate
+
+  // first set slot at or after a search point, else the first set slot
+  function [SLOT_W:0] find_circ;
+    input [SLOTS-1:0] mask;
+    input [SLOT_W-1:0] from;
+    integer k;
+    reg [SLOT_W:0] ahead;
+    reg [SLOT_W:0] first;
+    begin
+      ahead = {1'b0, {SLOT_W{1'b0}}};
+      first = {1'b0, {SLOT_W{1'b0}}};
+      for (k = SLOTS - 1; k >= 0; k = k - 1) begin
+        if (mask[k] && (k >= from)) ahead = {1'b1, k[SLOT_W-1:0]};
+        if (mask[k]) first = {1'b1, k[SLOT_W-1:0]};
+      end
+      find_circ = ahead[SLOT_W] ? ahead : first;
+    end
+  endfunction
+
+  // slots that may still be served in this round; a slot is finished once its deficit ran
+  // short or it had nothing to send, and takes its quantum only on its first visit
+  reg [SLOTS-1:0] sch_fin_q;
+  reg [SLOTS-1:0] sch_got_q;
+  wire [SLOTS-1:0] sch_open = sch_elig & ~sch_fin_q;
+  wire [SLOTS-1:0] sch_cur_1h = sch_act_q ? ({{(SLOTS - 1) {1'b0}}, 1'b1} << sch_cur_q) : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] sch_cand_1h = {{(SLOTS - 1) {1'b0}}, 1'b1} << sch_cand_q;
+  wire [SLOT_W-1:0] sch_after_cand = sch_cand_q + 1'b1;
+
+  // candidates for each way the search point can move, selected late
+  wire [SLOT_W:0] sch_find_stay = find_circ(sch_open & ~sch_cur_1h, sch_srch_q);
+  wire [SLOT_W:0] sch_find_yield = find_circ(sch_open & ~sch_cand_1h, sch_after_cand);
+  wire [SLOT_W:0] sch_find_done = find_circ(sch_open & ~sch_cand_1h & ~sch_cur_1h, sch_after_cand);
+  wire [SLOT_W:0] sch_find_wrap = find_circ(sch_elig, {SLOT_W{1'b0}});
+  wire [SLOT_W-1:0] sch_fs = sch_find_stay[SLOT_W-1:0];
+  wire [SLOT_W-1:0] sch_fy = sch_find_yield[SLOT_W-1:0];
+  wire [SLOT_W-1:0] sch_fd = sch_find_done[SLOT_W-1:0];
+  wire [DEF_W-1:0] sch_def_stay = sch_got_q[sch_fs] ? sch_dfc_q[sch_fs] : sch_dq_q[sch_fs];
+  wire [DEF_W-1:0] sch_def_done = sch_got_q[sch_fd] ? sch_dfc_q[sch_fd] : sch_dq_q[sch_fd];
+  wire [DEF_W-1:0] sch_def_wrap = sch_dq_q[sch_find_wrap[SLOT_W-1:0]];
+
+  wire sch_cand_ok = sch_cand_v_q;
+  wire sch_no_cand = ~sch_cand_v_q;
+
+  // current and next slot views
+  wire [REC_W-1:0] sch_cur_size = sch_size[sch_cur_q];
+  wire [REC_W-1:0] sch_nxt_size = sch_size[sch_cand_q];
+  wire [BW_W-1:0] sch_cur_w = sch_cur_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_cur_size[2:0]};
+  wire [BW_W-1:0] sch_nxt_w = sch_nxt_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_nxt_size[2:0]};
+
+  wire sch_cur_ok = sch_act_q && sch_elig[sch_cur_q] &&
+      (sch_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_cur_size});
+  wire sch_nxt_ok = sch_cand_ok && sch_elig[sch_cand_q] &&
+      (sch_cand_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size});
+
+  wire sch_cred_ok = sch_cred_q != {CRED_W{1'b0}};
+  // words of each slot between issue and the packer output, at most cfg_win
+  reg [BF_CNT_W-1:0] sch_bf_cnt_q;
+  // the engine as a whole keeps about the pipeline's worth of words in flight, so that
+  // bursts do not queue in front of the packer and the per-slot windows stay useful
+  reg [WIN_W-1:0] sch_eng_infl_q;
+  wire sch_bf_room = sch_bf_cnt_q != BF_DEPTH[BF_CNT_W-1:0];
+  wire sch_eng_room_cur = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <=
+      ENG_WIN[WIN_W:0];
+  wire sch_eng_room_nxt = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <=
+      ENG_WIN[WIN_W:0];
+  wire sch_cur_win = ({1'b0, sch_infl_q[sch_cur_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= {1'b0, cfg_win};
+  wire sch_cur_room = sch_bf_room && sch_eng_room_cur && sch_cur_win;
+  wire sch_nxt_room = sch_bf_room && sch_eng_room_nxt &&
+      (({1'b0, sch_infl_q[sch_cand_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= {1'b0, cfg_win});
+
+  wire sch_in_cont = sch_cont_q != {BW_W{1'b0}};
+  // a channel held by its own window yields to the next candidate and keeps its deficit
+  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont;
+  wire sch_cur_yield = sch_act_q & sch_cur_ok & ~sch_in_cont & ~sch_cur_win;
+  wire sch_go_cont = sch_in_cont & sch_cred_ok;
+  wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cred_ok & sch_cur_room;
+  wire sch_nxt_go = sch_nxt_ok & sch_cred_ok & sch_nxt_room;
+  wire sch_switch = ~sch_in_cont & sch_cand_ok & (sch_cur_done | ~sch_act_q | (sch_cur_yield & sch_nxt_go));
+  wire sch_go_nxt = sch_switch & sch_nxt_go;
+  wire sch_go_new = sch_go_cur | sch_go_nxt;
+
+  wire [SLOT_W-1:0] sch_new_slot = sch_go_nxt ? sch_cand_q : sch_cur_q;
+  wire [REC_W-1:0] sch_new_size = sch_go_nxt ? sch_nxt_size : sch_cur_size;
+  wire [BW_W-1:0] sch_new_w = sch_go_nxt ? sch_nxt_w : sch_cur_w;
+  wire sch_new_last = sch_last[sch_new_slot];
+  wire sch_new_multi = sch_new_w > BEAT_BW;
+
+  // round barrier between the two engines
+  // a wrap waits one cycle after a deficit write-back so that the next visit sees it
+  assign sch_round_end = ~sch_act_q & sch_no_cand & ~sch_in_cont & ~sch_wb_q;
+  // an engine may run at most one round ahead of its peer
+  wire sch_wrap = sch_round_end & ((sch_round + 1'b1 == sch_peer_round) | (sch_round == sch_peer_round));
+
+  // requests to the queue
+  assign sch_take_valid = sch_go_new;
+  assign sch_take_slot = sch_new_slot;
+  assign sch_take_bytes = sch_new_size;
+  assign sch_take_last = sch_new_last;
+  assign sch_rd_valid = sch_go_new | sch_go_cont;
+  assign sch_rd_slot = sch_go_cont ? sch_cont_slot_q : sch_new_slot;
+  assign sch_rd_words = sch_go_cont ?
+      ((sch_cont_q > BEAT_BW) ? BEAT_NW : sch_cont_q[NW_W-1:0]) :
+      (sch_new_multi ? BEAT_NW : sch_new_w[NW_W-1:0]);
+
+  // the deficit carries over only when the next burst did not fit; a drained, waiting
+  // or stopped channel starts its next visit from zero
+  wire [DEF_W-1:0] sch_def_wb = sch_elig[sch_cur_q] ? sch_def_q : {DEF_W{1'b0}};
+  wire [DEF_W-1:0] sch_def_yield = (sch_act_q && (sch_fy == sch_cur_q)) ? sch_def_wb :
+      (sch_got_q[sch_fy] ? sch_dfc_q[sch_fy] : sch_dq_q[sch_fy]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_cur_q <= {SLOT_W{1'b0}};
+      sch_act_q <= 1'b0;
+      sch_def_q <= {DEF_W{1'b0}};
+      sch_cont_q <= {BW_W{1'b0}};
+      sch_cont_slot_q <= {SLOT_W{1'b0}};
+      sch_cont_eop_q <= 1'b0;
+      sch_cont_eopb_q <= 3'd0;
+      sch_cred_q <= CREDITS[CRED_W-1:0];
+      sch_srch_q <= {SLOT_W{1'b0}};
+      sch_wb_q <= 1'b0;
+      sch_cand_v_q <= 1'b0;
+      sch_cand_q <= {SLOT_W{1'b0}};
+      sch_cand_def_q <= {DEF_W{1'b0}};
+      sch_round <= {RND_W{1'b0}};
+      sch_fin_q <= {SLOTS{1'b0}};
+      sch_got_q <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) sch_dfc_q[i] <= {DEF_W{1'b0}};
+    end else begin
+      // visit bookkeeping
+      if (sch_switch) begin
+        if (sch_act_q) sch_dfc_q[sch_cur_q] <= sch_def_wb;
+        sch_cur_q <= sch_cand_q;
+        sch_act_q <= 1'b1;
+        sch_def_q <= sch_go_nxt ? sch_cand_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size} : sch_cand_def_q;
+      end else if (sch_cur_done) begin
+        sch_dfc_q[sch_cur_q] <= sch_def_wb;
+        sch_act_q <= 1'b0;
+      end else if (sch_go_cur) begin
+        sch_def_q <= sch_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_cur_size};
+      end
+
+      // search point for the ring
+      if (sch_switch) sch_srch_q <= sch_cand_q + 1'b1;
+      else if (sch_wrap) sch_srch_q <= {SLOT_W{1'b0}};
+      if (sch_switch && sch_cur_done) begin
+        sch_cand_v_q <= sch_find_done[SLOT_W];
+        sch_cand_q <= sch_fd;
+        sch_cand_def_q <= sch_def_done;
+      end else if (sch_switch) begin
+        sch_cand_v_q <= sch_find_yield[SLOT_W];
+        sch_cand_q <= sch_fy;
+        sch_cand_def_q <= sch_def_yield;
+      end else if (sch_wrap) begin
+        sch_cand_v_q <= sch_find_wrap[SLOT_W];
+        sch_cand_q <= sch_find_wrap[SLOT_W-1:0];
+        sch_cand_def_q <= sch_def_wrap;
+      end else begin
+        sch_cand_v_q <= sch_find_stay[SLOT_W];
+        sch_cand_q <= sch_fs;
+        sch_cand_def_q <= sch_def_stay;
+      end
+
+      // round membership
+      if (sch_wrap) begin
+        sch_fin_q <= {SLOTS{1'b0}};
+        sch_got_q <= {SLOTS{1'b0}};
+      end else begin
+        sch_fin_q <= sch_fin_q | (sch_cur_done ? sch_cur_1h : {SLOTS{1'b0}});
+        sch_got_q <= sch_got_q | (sch_switch ? sch_cand_1h : {SLOTS{1'b0}});
+      end
+      if (sch_wrap) sch_round <= sch_round + 1'b1;
+      sch_wb_q <= sch_cur_done | (sch_switch & sch_act_q);
+
+      // burst continuation
+      if (sch_go_new) begin
+        sch_cont_q <= sch_new_multi ? sch_new_w - BEAT_BW : {BW_W{1'b0}};
+        sch_cont_slot_q <= sch_new_slot;
+        sch_cont_eop_q <= sch_new_last;
+        sch_cont_eopb_q <= sch_new_size[2:0];
+      end else if (sch_go_cont) begin
+        sch_cont_q <= (sch_cont_q > BEAT_BW) ? sch_cont_q - BEAT_BW : {BW_W{1'b0}};
+      end
+
+      // chunk credits
+      sch_cred_q <= sch_cred_q - {{(CRED_W - 1) {1'b0}}, sch_rd_valid} + {{(CRED_W - 2) {1'b0}}, pk_pop};
+      // chunk credits
+    end
+  end
+
+  // issued bursts in order; the packer reports the words it sent for this engine, which
+  // retire bursts from the head one per cycle, so a slot count may briefly run high
+  reg [SLOT_W-1:0] sch_bf_slot_q[0:BF_DEPTH-1];
+  reg [BW_W-1:0] sch_bf_w_q[0:BF_DEPTH-1];
+  reg [BF_PTR_W-1:0] sch_bf_wp_q;
+  reg [BF_PTR_W-1:0] sch_bf_rp_q;
+  reg [WIN_W-1:0] sch_done_q;
+
+  wire [WIN_W:0] sch_done_sum = {1'b0, sch_done_q} + {{(WIN_W + 1 - NW_W) {1'b0}}, pk_done_words};
+  wire [SLOT_W-1:0] sch_bf_head_slot = sch_bf_slot_q[sch_bf_rp_q];
+  wire [BW_W-1:0] sch_bf_head_w = sch_bf_w_q[sch_bf_rp_q];
+  wire sch_retire = (sch_bf_cnt_q != {BF_CNT_W{1'b0}}) &&
+      (sch_done_sum >= {{(WIN_W + 1 - BW_W) {1'b0}}, sch_bf_head_w});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_bf_wp_q  <= {BF_PTR_W{1'b0}};
+      sch_bf_rp_q  <= {BF_PTR_W{1'b0}};
+      sch_bf_cnt_q <= {BF_CNT_W{1'b0}};
+      sch_done_q   <= {WIN_W{1'b0}};
+      for (i = 0; i < BF_DEPTH; i = i + 1) begin
+        sch_bf_slot_q[i] <= {SLOT_W{1'b0}};
+        sch_bf_w_q[i] <= {BW_W{1'b0}};
+      end
+      for (i = 0; i < SLOTS; i = i + 1) sch_infl_q[i] <= {WIN_W{1'b0}};
+      sch_eng_infl_q <= {WIN_W{1'b0}};
+    end else begin
+      sch_eng_infl_q <= sch_eng_infl_q + (sch_go_new ? {{(WIN_W - BW_W) {1'b0}}, sch_new_w} : {WIN_W{1'b0}}) -
+          (sch_retire ? {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} : {WIN_W{1'b0}});
+      if (sch_go_new) begin
+        sch_bf_slot_q[sch_bf_wp_q] <= sch_new_slot;
+        sch_bf_w_q[sch_bf_wp_q] <= sch_new_w;
+        sch_bf_wp_q <= sch_bf_wp_q + 1'b1;
+      end
+      if (sch_retire) sch_bf_rp_q <= sch_bf_rp_q + 1'b1;
+      sch_bf_cnt_q <= sch_bf_cnt_q + {{(BF_CNT_W - 1) {1'b0}}, sch_go_new} -
+          {{(BF_CNT_W - 1) {1'b0}}, sch_retire};
+      sch_done_q <= sch_retire ? sch_done_sum[WIN_W-1:0] - {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} :
+          sch_done_sum[WIN_W-1:0];
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        sch_infl_q[i] <= sch_infl_q[i] +
+            ((sch_go_new && (sch_new_slot == i[SLOT_W-1:0])) ? {{(WIN_W - BW_W) {1'b0}}, sch_new_w} : {WIN_W{1'b0}}) -
+            ((sch_retire && (sch_bf_head_slot == i[SLOT_W-1:0])) ? {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} : {WIN_W{1'b0}});
+      end
+    end
+  end
+
+  // chunk description, one cycle after the request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_ck_valid <= 1'b0;
+      sch_ck_slot <= {SLOT_W{1'b0}};
+      sch_ck_words <= {NW_W{1'b0}};
+      sch_ck_sop <= 1'b0;
+      sch_ck_last <= 1'b0;
+      sch_ck_eop <= 1'b0;
+      sch_ck_eopb <= 3'd0;
+    end else begin
+      sch_ck_valid <= sch_rd_valid;
+      if (sch_rd_valid) begin
+        sch_ck_slot  <= sch_rd_slot;
+        sch_ck_words <= sch_rd_words;
+        if (sch_go_cont) begin
+              sch_ck_sop <= 1'b0;
+          sch_ck_last <= sch_cont_q <= BEAT_BW;
+          sch_ck_eop <= sch_cont_eop_q && (sch_cont_q <= BEAT_BW);
+          sch_ck_eopb <= sch_cont_eopb_q;
+        end else begin
+          sch_ck_sop <= sch_rec_sop[sch_new_slot];
+          sch_ck_last <= !sch_new_multi;
+          sch_ck_eop <= sch_new_last && !sch_new_multi;
+          sch_ck_eopb <= sch_new_size[2:0];
+        end
+      end
+    end
+  end
+
+endmodule
