@@ -1,0 +1,356 @@
+Link retry
+==========
+
+In the D2D build every beat that the packer emits is numbered, kept in a
+replay buffer and acknowledged by the far receiver once all of its words are
+committed. A receiver that finds an error discards everything after its
+commit point and asks the far transmitter to go back to the first beat it
+has not committed. The transmitter answers with a REPLAY_START link beat and
+sends the beats again from its buffer, then continues with new beats. The
+rules of this chapter were settled in the Murphi models described at the
+end, and each counterexample the models found is listed there with the test
+that reproduces it.
+
+The transmit side is ``azd_retry_tx`` and the receive side is
+``azd_retry_rx``. Both are absent in C2C.
+
+Numbering and acknowledges
+--------------------------
+
+Each numbered beat carries an 8-bit sequence number, counted modulo 256. The
+number travels in the sequence field of the idle control words of the beat,
+so a beat without an idle word carries none. The receiver keeps its own
+count and checks it against every sequence field it sees.
+
+The acknowledge field of every burst and idle word is the sender's receive
+side next expected number: every beat below it has been committed whole.
+It is taken from the commit point (``cm_commit_seq``) when the word is
+stamped, so a replayed beat carries a fresh acknowledge. A transmitter takes
+the acknowledge of every burst or idle word that passes CRC24, in duplicate
+and discarded beats alike, and the request number of every RETRY_REQUEST and
+SEQ_SYNC is taken as an acknowledge too. A value outside the window (below
+the oldest unacknowledged beat or above the next number) is ignored.
+
+The transmitter holds at most ``RETRY.UNACK_LIMIT`` unacknowledged beats
+(default 160, at most 255). Values below 8 act as 8, because a window must
+hold a longest run of data words (63 words of BurstMax, five beats) and the
+beat with its closing word, or the last beats can never be committed. With
+the window full the transmitter holds the packer and sends IDLE link beats.
+Beats that the packer marks empty are numbered and sent like any other, so
+the closing words of a burst are never held back.
+
+Commit point
+------------
+
+The commit point is the position just after the last burst or idle word
+that passed CRC24 in the accepted stream. It is kept by the commit stage
+and reported as a beat number and word position. The acknowledge is that
+beat number, so a partly committed beat stays unacknowledged. Link words
+never move the commit point: they are dropped by the retry receiver and are
+transparent to the CRC24 accumulation, so the next burst or idle word after
+a link beat covers the data on both sides of it.
+
+Link beats
+----------
+
+A link beat is unnumbered and made of 16 copies of one link control word,
+each with its own calendar chunk and CRC24. The receiver uses the first copy
+that passes CRC24, so a link beat is lost only when every copy fails. A beat
+whose words all fail cannot be told from a damaged numbered beat and is
+treated as one.
+
+==============  ===================  ===========  =====================================
+Type            Sequence field       Request id   Sent
+==============  ===================  ===========  =====================================
+IDLE            next number          0            before link-up, before the exchange,
+                                                  with the window full, and in a gap of
+                                                  the replay read-ahead
+RETRY_REQUEST   next expected        new id       after a rollback or a retry timeout
+REPLAY_START    first replayed beat  echoed id    in answer to a request, or on an
+                                                  acknowledge timeout
+SEQ_SYNC        next expected        new id       after link-up and after a degrade
+==============  ===================  ===========  =====================================
+
+The transmitter sends a link beat in place of the next beat, in this
+priority: a request of its own receiver, a pending REPLAY_START, a replayed
+beat, a new beat. RETRY_REQUEST and SEQ_SYNC are handled alike by the far
+transmitter. They differ in that only a RETRY_REQUEST counts as a retry
+attempt and a replay on the REPLAY counter.
+
+Transmitter
+-----------
+
+A request or an acknowledge timeout starts a replay. The transmitter first
+takes the request number as an acknowledge, then latches its oldest
+unacknowledged beat as the first beat to replay, sends REPLAY_START with that
+number and the request id, and sends every beat from there up to the last
+one numbered. New beats follow. An acknowledge timeout uses the id of the
+last request received. The first replayed number is never above the far
+commit point, because acknowledges never are, and every beat from it is
+still in the buffer, because no new beat is written from the request until
+the replay ends.
+
+A request that arrives during a replay, or before its REPLAY_START is sent,
+restarts it. The beat being sent is finished first, the read-ahead is
+flushed and a new REPLAY_START follows. Requests carry no state at the
+transmitter beyond the id to echo.
+
+Receiver
+--------
+
+The receiver has four states. It forwards beats to the commit stage only in
+LIVE, and the first beat forwarded after a replay carries ``rr_resume``.
+
+=======  ===================================================================
+State    Meaning
+=======  ===================================================================
+LIVE     the commit stage is running and the count is right
+SETTLE   an abort was sent, and the final commit point is awaited
+WAIT     the commit stage has stopped, a request is pending or outstanding
+DISCARD  a REPLAY_START was accepted, beats below the commit point are
+         being counted and dropped
+=======  ===================================================================
+
+Every message has a defined effect in every state. A beat that does not
+fit the state is an error and leads to a new request, never to a silent
+change of the count.
+
+=================  ============  =============  =============  ===============
+Beat               LIVE          SETTLE         WAIT           DISCARD
+=================  ============  =============  =============  ===============
+numbered, good,    forward,      drop           drop           below commit:
+count matches      count                                       drop, count;
+                                                               at commit:
+                                                               resume, LIVE
+numbered, damaged  forward (the  drop           drop           request, WAIT
+                   commit stage
+                   rolls back)
+sequence field     abort,        drop           drop           request, WAIT
+off the count      SETTLE
+REPLAY_START,      abort,        drop           accept,        restart the
+id of ours         SETTLE                       DISCARD        count
+REPLAY_START,      abort,        drop           drop           request, WAIT
+other id           SETTLE
+IDLE, RETRY_       ignore        ignore         ignore         ignore
+REQUEST, SEQ_SYNC
+=================  ============  =============  =============  ===============
+
+A rollback of the commit stage (``cm_rollback``, after a damaged word, an
+abort or the commit guard) moves LIVE and SETTLE to WAIT, and a request is
+sent once the commit stage has stopped. The commit point is then final and
+stays put until the resume, so the discard in DISCARD is exact. An
+unexpected REPLAY_START in LIVE (an acknowledge-timeout replay, or the
+answer to a request already answered) cannot be followed inline, because
+beats still inside the commit pipeline may move the commit point. The
+receiver aborts instead and asks again.
+
+The discard counts beats from the first replayed number and drops each one
+until the count reaches the commit point. The beat at the commit point is
+forwarded with ``rr_first`` set to the commit position, so its committed
+words are skipped, and ``rr_resume`` makes the commit stage restore the
+burst state of the commit point. The comparison is modulo 256 and exact,
+since the replay starts no more than the window below the commit point.
+
+Request ids
+-----------
+
+Each request (RETRY_REQUEST or SEQ_SYNC) takes the next 8-bit id. The
+receiver accepts a REPLAY_START whose id is one of the requests it has sent
+since the link last came up or the last degrade ended. Older ids are
+stale: they answer requests sent before rows could have been lost, and the
+beats after them may be incomplete. An answer to an earlier request of the
+same interval is safe, because its first number is not above the commit
+point and every beat after it was sent after the interval began. An id comes
+round again only after 256 requests, far longer than an answer can stay in
+flight.
+
+Timeouts and attempts
+---------------------
+
+======================  ========================  ==========================
+Timer                   Runs                      On expiry
+======================  ========================  ==========================
+retry timeout           in WAIT and DISCARD,      RETRY_REQUEST with a new
+(RETRY_TIMEOUT)         restarted by every        id
+                        request, accepted
+                        REPLAY_START and
+                        discarded beat
+acknowledge timeout     while beats are           replay from the oldest
+(ACK_TIMEOUT)           unacknowledged,           unacknowledged beat
+                        restarted by progress
+                        and every replay
+======================  ========================  ==========================
+
+Both count core cycles, and 0 switches the timer off. The retry timeout
+must exceed the request round trip plus the discard of a full window, and
+the acknowledge timeout must exceed the retry timeout, so that normal
+recovery is never cut short. A shorter retry timeout still makes progress,
+because the answer to any recent request is accepted.
+
+A receive attempt is a RETRY_REQUEST. A transmit attempt is an acknowledge
+timeout. Each count is cleared by progress (the commit point or the far
+acknowledge moving on) and at link-up. When a ninth attempt without
+progress would start, the unit raises ``rt_retrain_req`` instead, which
+makes eight failed attempts force a retrain. Replays, acknowledge timeouts
+and sequence gaps are counted in REPLAY, ACK_TIMEOUT and SEQ_GAP.
+
+Degrade, retrain and reset
+--------------------------
+
+While ``lm_retry_freeze`` is high (an active lane is unhealthy or a map
+change is pending, on either side) the receiver stops: it aborts if it was
+LIVE, drops every beat and sends no request. Both timers and both attempt
+counts hold. Rows lost or damaged during the switch are therefore
+harmless. When the freeze ends, the receiver sends SEQ_SYNC and resumes from
+its commit point. The transmitter keeps sending and answering requests
+during the freeze, since the other direction may be healthy.
+
+A retrain drops ``lm_link_up``. Beats in flight are lost. The replay
+buffer, the numbers and the commit point are kept. The transmitter sends
+IDLE link beats until it has received a SEQ_SYNC or RETRY_REQUEST after
+link-up, and then answers it with REPLAY_START. Each receiver sends SEQ_SYNC
+when the link comes up, so the two sides exchange their next expected
+numbers before any replay or new beat.
+
+A peer reset is a new epoch. The surviving transmitter empties its replay
+buffer and restarts its numbers at 0. The surviving receiver restarts its
+link numbering at 0 as well. The commit stage keeps its own count, and
+``azd_retry_rx`` maps between the two with an offset taken in the cycle after
+``lm_peer_reset``. A commit point inside a beat moves to the start of the
+next beat in that cycle. Beats in flight and beats not yet acknowledged are
+lost, as every transfer of the old epoch is.
+
+Assumptions about the link
+--------------------------
+
+The protocol relies on these properties of the lane layer and the link
+manager. The models assume them, and a unit that breaks one can lose or
+duplicate data.
+
+* While ``lm_link_up`` is high and ``lm_retry_freeze`` is low, no row is lost
+  or inserted silently. Damage is flagged per word (bad framing, unknown
+  form, CRC24), and a lost data word is caught by the CRC24 chain.
+* ``lm_peer_reset`` is pulsed while ``lm_link_up`` is low, before the rise
+  that ends that bring-up.
+* A retrain holds ``lm_link_up`` low for at least one cycle.
+* The commit stage rolls back once for an abort while it is running, ignores
+  an abort while stopped, and commits nothing after a rollback until a beat
+  with ``rr_resume``. Its commit point is final when ``cm_rollback`` is seen.
+
+Signals between the retry units
+-------------------------------
+
+The two units of one side talk through these signals, besides the buses of
+:doc:`microarchitecture`.
+
+================  =====  ===================================================
+Signal            Width  Meaning
+================  =====  ===================================================
+rr_req_valid      1      send a request link beat
+rr_req_sync       1      the request is SEQ_SYNC, else RETRY_REQUEST
+rr_req_seq        8      its next expected number
+rr_req_id         8      its id
+rr_retrain        1      the receive side gave up after eight attempts
+rr_attempts       4      receive attempts since progress
+================  =====  ===================================================
+
+Transmit pipeline
+-----------------
+
+The slot of the next ``map_tx_adv`` cycle is planned a cycle ahead and
+registered, which also gives the registered ``rt_pk_hold``. Acknowledges and
+requests from the checked bus pass one register stage and take effect on
+the following plan. The replay buffer is one 256-entry single-port RAM for
+the data and one for the control-word masks. A new beat is written in the
+cycle it is sent. During a replay the RAM is read ahead into a queue of two
+beats whenever the queue and the read in flight leave room, and never in a
+cycle that writes. A restart flushes the queue and drops the read in
+flight. A replayed beat is planned only when the queue will hold it, so
+there is exactly one IDLE gap after a REPLAY_START when beat enables come
+back to back, and none otherwise.
+
+Models
+------
+
+``make -C model`` builds and runs the four checks below with rumur, and fails
+if one reports an error or runs past five minutes. Every check holds
+invariants and asserts for no loss, no duplication and order (each word that
+reaches the commit point is the next one sent, checked through ghost numbers
+that count modulo twice the sequence space) and a liveness property: from
+every reachable state, a state with every sent beat acknowledged and the
+receiver live can be reached, which rules out deadlock and lasting
+starvation once the link stops failing.
+
+=============  ==================================================================
+Model          Covers
+=============  ==================================================================
+retry_link     one data direction between two ends: damaged beats in either
+               direction (any beat, including RETRY_REQUEST and REPLAY_START),
+               reverse beats without an acknowledge (acknowledge loss alone),
+               beats without an idle word, retry and acknowledge timeouts at any
+               time, request ids, the window limit, partial commits and the skip
+               of committed words, retrain by exhausted attempts
+retry_degrade  the same with freezes during which rows are lost, and retrains
+               at any time
+retry_resets   the same with either end reset at any time (new epoch, flush of
+               the survivor) and retrains
+retry_tx_pipe  the transmit pipeline cycle by cycle: slot plan, input stage,
+               RAM write and read-ahead, queue, restarts, window
+=============  ==================================================================
+
+Sizes: sequence space 4, window 2, 2 words per beat, data runs of at most 2
+words, 2 request ids, retrain after 1 attempt, 2 beats in flight forward and
+2 backward. The pipeline model uses a sequence space of 4, a window of 3 and
+a read-ahead queue of 2. Each run takes under two minutes on one core.
+
+The models leave out the following. The data direction from the other end
+(it is symmetric) and calendar bits. The commit pipeline latency, which is
+covered by SETTLE in the RTL and by the unit test. The degrade and reset
+variants drop word damage to stay inside five minutes, and the link variant
+loses rows only through damage. Time is not modelled, so a timeout may fire
+at any moment. Ids therefore wrap immediately, and states that reuse an id
+still in flight are excluded by assumption. Only the first beats of a window
+matter, so larger windows and sequence spaces are not checked.
+
+Counterexamples
+---------------
+
+================================  ============================================  ==================
+Case found                        Rule that fixed it                            Test
+================================  ============================================  ==================
+A REPLAY_START answering a        REPLAY_START is accepted only for ids sent    retry_degrade,
+request from before a degrade     since the last halt, and the halt ends with   retry_stale
+was accepted after it, and beats  a SEQ_SYNC with a new id
+after it had been lost
+A damaged beat while discarding   a damaged or unknown beat in DISCARD ends     retry_discard
+was skipped, the count went off   the replay with a new request
+by one and a beat was lost
+A replay resumed at word 0 of a   the resumed beat carries the commit position  retry_errors
+partly committed beat and         in ``rr_first``
+delivered its words twice
+A window of one beat held a data  values below 8 act as 8                       retry_window
+run whose closing word was never
+sent, and nothing progressed
+Replay started from the number    the replay starts at the oldest               retry_restart
+in the request after later        unacknowledged beat, latched at the request
+acknowledges freed its beats
+A read in flight during a restart the restart drops the read in flight          retry_restart
+was pushed into the new replay
+A replayed beat was planned from  the plan counts the entries present next      retry_errors
+the queue count of the current    cycle
+cycle and found the queue empty
+The read-ahead credit ignored     the credit counts the beat sent in this       retry_restart
+the beat sent in the same cycle   cycle
+and left two gaps in a replay
+A survivor that learnt of the     the pulse comes while the link is down, and   retry_peer_reset
+new epoch after link-up           the offset is taken a cycle late
+discarded the first beats of the
+new epoch as duplicates
+A retry timeout shorter than the  answers to every request since the last       retry_stale
+round trip made every answer      halt are accepted
+stale and nothing progressed
+================================  ============================================  ==================
+
+The last two rows were found by the unit test against the first version of
+the RTL rather than by the models, and the models were extended to cover
+them.
