@@ -4,6 +4,7 @@ module azd_lane_rx_chk #(
     input logic clk,
     input logic rst_n,
     input logic phy_lock,
+    input logic relock,
     input logic blk_locked,
     input logic [6:0] blk_good,
     input logic blk_slip,
@@ -23,9 +24,15 @@ module azd_lane_rx_chk #(
 
   localparam int GoodLast = 63;
 
+  // The core reset comes through a synchronizer that holds an unknown value
+  // until its first clock edge, so nothing is checked before a reset is seen.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // lock state consistency
   a_valid_locked :
@@ -60,6 +67,15 @@ module azd_lane_rx_chk #(
   assert property (blk_slip |-> !blk_locked)
   else $error("lane %0d: slip while locked", LANE);
 
+  // commanded relock
+  a_relock_drops :
+  assert property (relock && phy_lock |=> !blk_locked && blk_good == '0)
+  else $error("lane %0d: block lock kept after a relock", LANE);
+
+  a_relock_quiet :
+  assert property (relock && phy_lock |-> ##2 !ev_blk_loss ##1 !ev_mf_loss)
+  else $error("lane %0d: relock reported as a lock loss", LANE);
+
   // events
   a_diag_or_crc :
   assert property (!(diag_valid && ev_crc32));
@@ -81,6 +97,7 @@ bind azd_lane_rx azd_lane_rx_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .phy_lock(lrx_phy_lock),
+    .relock(lm_relock),
     .blk_locked(lrx_blk_locked),
     .blk_good(u_block_lock.blk_good_q),
     .blk_slip(lrx_slip),

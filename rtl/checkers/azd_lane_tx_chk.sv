@@ -13,9 +13,15 @@ module azd_lane_tx_chk (
   localparam int CadenceCycles = 67;
   localparam int CadenceTakes = 64;
 
+  // The core reset comes through a synchronizer that holds an unknown value
+  // until its first clock edge, so nothing is checked before a reset is seen.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // running disparity
   a_disparity_bound :

@@ -2,6 +2,7 @@ module azd_block_lock (
     clk,
     rst_n,
     blk_phy_lock,
+    blk_relock,
     blk_valid,
     blk_header,
     blk_slipped,
@@ -20,6 +21,7 @@ module azd_block_lock (
   input wire clk;
   input wire rst_n;
   input wire blk_phy_lock;
+  input wire blk_relock;
   input wire blk_valid;
   input wire [1:0] blk_header;
   input wire blk_slipped;
@@ -87,6 +89,14 @@ module azd_block_lock (
           blk_slip <= 1'b1;
           blk_wait_q <= 1'b1;
         end
+      end
+
+      // A commanded relock is not a loss event. The hunt starts from the
+      // present gearbox position.
+      if (blk_relock) begin
+        blk_good_q  <= {CNT_W{1'b0}};
+        blk_lock    <= 1'b0;
+        blk_ev_loss <= 1'b0;
       end
     end
   end

@@ -13,7 +13,6 @@ module azd_gearbox_tx (
   localparam integer ACC_W = AZD_BLOCK_W + AZD_WORD_W - 1;
   localparam integer REM_W = ACC_W - AZD_WORD_W;
   localparam [AZD_BLOCK_W-1:0] RESET_BLOCK = {1'b0, AZD_FRM_CTRL, AZD_SKIP_WORD};
-  localparam [AZD_WORD_W-1:0] RESET_DATA = {(AZD_WORD_W / 2) {2'b10}};
 
   input wire clk;
   input wire rst_n;
@@ -34,7 +33,7 @@ module azd_gearbox_tx (
     if (!rst_n) begin
       gbt_head_q <= {RESET_BLOCK, {ACC_W - AZD_BLOCK_W{1'b0}}};
       gbt_rem_q  <= {REM_W{1'b0}};
-      gbt_data   <= RESET_DATA;
+      gbt_data   <= {AZD_WORD_W{1'b0}};
     end else begin
       gbt_data  <= gbt_acc[ACC_W-1:REM_W];
       gbt_rem_q <= gbt_acc[REM_W-1:0];

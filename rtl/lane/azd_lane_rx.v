@@ -4,6 +4,7 @@ module azd_lane_rx (
     reg_mf_len,
     phy_rx_data,
     phy_rx_lock,
+    lm_relock,
     lrx_valid,
     lrx_word,
     lrx_ctrl,
@@ -34,6 +35,7 @@ module azd_lane_rx (
   input wire [AZD_MF_LEN_W-1:0] reg_mf_len;
   input wire [AZD_WORD_W-1:0] phy_rx_data;
   input wire phy_rx_lock;
+  input wire lm_relock;
   output reg lrx_valid;
   output reg [AZD_WORD_W-1:0] lrx_word;
   output reg lrx_ctrl;
@@ -105,6 +107,7 @@ module azd_lane_rx (
       .clk(clk),
       .rst_n(rst_n),
       .blk_phy_lock(lrx_phy_lock),
+      .blk_relock(lm_relock),
       .blk_valid(lrx_gb_valid),
       .blk_header(lrx_gb_block[AZD_FRM_HI:AZD_FRM_LO]),
       .blk_slipped(lrx_gb_slipped),
@@ -118,6 +121,34 @@ module azd_lane_rx (
   wire [AZD_WORD_W-1:0] lrx_plain = lrx_gb_block[AZD_WORD_W-1:0] ^
       {AZD_WORD_W{lrx_gb_block[AZD_FRM_INV_BIT]}};
   wire [1:0] lrx_gb_frm = lrx_gb_block[AZD_FRM_HI:AZD_FRM_LO];
+
+  // zero-or-one-hot tree: {more than one bit set, any bit set}
+  function automatic [1:0] ones_class;
+    input [AZD_WORD_W-1:0] bits;
+    reg [AZD_WORD_W-1:0] any;
+    reg [AZD_WORD_W-1:0] many;
+    integer width;
+    integer i;
+    begin
+      any  = bits;
+      many = {AZD_WORD_W{1'b0}};
+      for (width = AZD_WORD_W >> 1; width > 0; width = width >> 1) begin
+        for (i = 0; i < width; i = i + 1) begin
+          many[i] = many[2*i] | many[2*i+1] | (any[2*i] & any[2*i+1]);
+          any[i]  = any[2*i] | any[2*i+1];
+        end
+      end
+      ones_class = {many[0], any[0]};
+    end
+  endfunction
+
+  // A block within one bit of either skip block ({0, 10, skip} or {1, 10,
+  // inverted skip}) is removed. With inversion removed that is framing 10 and
+  // at most one or all 64 payload bits off, or framing 00 or 11 and none off.
+  wire [AZD_WORD_W-1:0] lrx_skip_diff = lrx_plain ^ AZD_SKIP_WORD;
+  wire [1:0] lrx_skip_class = ones_class(lrx_skip_diff);
+  wire lrx_skip_near = (lrx_gb_frm == AZD_FRM_CTRL) && (!lrx_skip_class[1] || (&lrx_skip_diff));
+  wire lrx_skip_frm_err = !(^lrx_gb_frm) && !lrx_skip_class[0];
 
   reg lrx_valid_s2;
   reg [AZD_WORD_W-1:0] lrx_word_s2;
@@ -137,7 +168,7 @@ module azd_lane_rx (
       lrx_valid_s2 <= lrx_gb_valid && lrx_blk_locked;
       lrx_frm_s2 <= lrx_gb_frm;
       lrx_sync_s2 <= (lrx_gb_frm == AZD_FRM_CTRL) && (lrx_plain == AZD_SYNC_WORD);
-      lrx_skip_s2 <= lrx_plain == AZD_SKIP_WORD;
+      lrx_skip_s2 <= lrx_skip_near || lrx_skip_frm_err;
       lrx_scram_s2 <= (lrx_gb_frm == AZD_FRM_CTRL) &&
           (lrx_plain[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM);
     end
@@ -159,11 +190,20 @@ module azd_lane_rx (
   wire lrx_mf_loss;
   wire lrx_skip_drop;
 
+  // block lock falls in the cycle after the relock pulse
+  reg lrx_relock_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lrx_relock_q <= 1'b0;
+    else lrx_relock_q <= lm_relock;
+  end
+
   azd_mf_lock u_mf_lock (
       .clk(clk),
       .rst_n(rst_n),
       .reg_mf_len(reg_mf_len),
       .mfl_blk_lock(lrx_blk_locked),
+      .mfl_relock(lrx_relock_q),
       .mfl_valid(lrx_valid_s2),
       .mfl_word(lrx_word_s2),
       .mfl_frm(lrx_frm_s2),

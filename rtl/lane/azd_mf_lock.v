@@ -3,6 +3,7 @@ module azd_mf_lock (
     rst_n,
     reg_mf_len,
     mfl_blk_lock,
+    mfl_relock,
     mfl_valid,
     mfl_word,
     mfl_frm,
@@ -43,6 +44,7 @@ module azd_mf_lock (
   input wire rst_n;
   input wire [AZD_MF_LEN_W-1:0] reg_mf_len;
   input wire mfl_blk_lock;
+  input wire mfl_relock;
   input wire mfl_valid;
   input wire [AZD_WORD_W-1:0] mfl_word;
   input wire [1:0] mfl_frm;
@@ -89,20 +91,20 @@ module azd_mf_lock (
   wire [POS_W-1:0] mfl_pos_next = (mfl_held_pos_q == mfl_diag_pos_q) ? {POS_W{1'b0}} :
       mfl_held_pos_q + 1'b1;
 
-  // a sync right after a sync slot that missed: one word too many arrived in
-  // that metaframe (a damaged skip word), so the sync slot moves onto it
+  // A sync right after a sync slot that missed means one word too many arrived
+  // in that metaframe, a skip word damaged in two or more bits. The sync slot
+  // moves onto the sync and the word held in the missed slot is dropped.
   wire mfl_reanchor = mfl_track_q && mfl_held_q && mfl_held_slot0 && !mfl_held_sync_q && mfl_sync;
 
   wire mfl_emit = mfl_word_in && mfl_track_q && mfl_held_q && !mfl_reanchor;
-  // a metaframe with too many skip words is a miss once, counted at the skip
-  // that overflows; its sync slot then neither hits nor misses
+
+  // A metaframe with more than SKIP_MAX skip words is one miss, counted at the
+  // skip that overflows, and its sync slot then neither hits nor misses. Skips
+  // are counted from one sync slot decision to the next.
   wire mfl_skip_over = mfl_skip_in && mfl_track_q && (mfl_skips_q == SKIP_MAX);
   wire mfl_hit = mfl_emit && mfl_held_slot0 && mfl_held_sync_q && !mfl_over_q;
-
-  // skips are counted from one sync slot decision to the next, or from the
-  // sync that starts a search
-  wire mfl_slot_done = (mfl_emit && mfl_held_slot0) || (mfl_word_in && !mfl_track_q);
   wire mfl_miss = (mfl_emit && mfl_held_slot0 && !mfl_held_sync_q && !mfl_over_q) || mfl_skip_over;
+  wire mfl_slot_done = (mfl_emit && mfl_held_slot0) || (mfl_word_in && !mfl_track_q);
 
   reg mfl_track_n;
   reg mfl_lock_n;
@@ -169,7 +171,7 @@ module azd_mf_lock (
     if (!mfl_blk_lock) begin
       mfl_track_n = 1'b0;
       mfl_lock_n  = 1'b0;
-      mfl_loss_n  = mfl_lock;
+      mfl_loss_n  = mfl_lock && !mfl_relock;
       mfl_held_n  = 1'b0;
     end
   end

@@ -59,7 +59,7 @@ module azd_core (
   localparam integer SEGS = 3;
   localparam integer SEGN_W = 5;
   localparam integer POOL_W = 10;
-  localparam integer CHW_W = 12;
+  localparam integer CHR_W = 10;
   localparam integer Q_W = 12;
   localparam integer TMO_W = 16;
   localparam integer PROTO_W = 12;
@@ -139,7 +139,7 @@ module azd_core (
   wire [TMO_W-1:0] reg_ack_timeout;
   wire [POOL_W-1:0] reg_pool_xoff;
   wire [POOL_W-1:0] reg_pool_xon;
-  wire [CHW_W-1:0] reg_share_limit;
+  wire [CHR_W-1:0] reg_share_limit;
   wire [PROTO_W-1:0] reg_proto_xoff;
   wire [PROTO_W-1:0] reg_proto_xon;
   wire [TMO_W-1:0] reg_cal_timeout;
@@ -321,7 +321,7 @@ module azd_core (
   wire cw_abort;
   wire [AZD_SLICES-1:0] rs_room;
   wire [AZD_SLICES*POOL_W-1:0] rs_pool_used;
-  wire [AZD_SLICES*AZD_SLICE_CHANNELS*CHW_W-1:0] rs_ch_words;
+  wire [AZD_SLICES*AZD_SLICE_CHANNELS*CHR_W-1:0] rs_ch_rows;
   wire [AZD_SLICES-1:0] rs_ev_rx_pkt;
   wire [AZD_SLICES-1:0] rs_ev_err_pkt;
 
@@ -908,7 +908,7 @@ module azd_core (
       .cw_abort(cw_abort),
       .rs_room(rs_room[0]),
       .rs_pool_used(rs_pool_used[0*POOL_W+:POOL_W]),
-      .rs_ch_words(rs_ch_words[0*AZD_SLICE_CHANNELS*CHW_W+:AZD_SLICE_CHANNELS*CHW_W]),
+      .rs_ch_rows(rs_ch_rows[0*AZD_SLICE_CHANNELS*CHR_W+:AZD_SLICE_CHANNELS*CHR_W]),
       .chan_ready(m0_chan_ready),
       .m_axis_tvalid(m0_axis_tvalid),
       .m_axis_tready(m0_axis_tready),
@@ -941,7 +941,7 @@ module azd_core (
       .cw_abort(cw_abort),
       .rs_room(rs_room[1]),
       .rs_pool_used(rs_pool_used[1*POOL_W+:POOL_W]),
-      .rs_ch_words(rs_ch_words[1*AZD_SLICE_CHANNELS*CHW_W+:AZD_SLICE_CHANNELS*CHW_W]),
+      .rs_ch_rows(rs_ch_rows[1*AZD_SLICE_CHANNELS*CHR_W+:AZD_SLICE_CHANNELS*CHR_W]),
       .chan_ready(m1_chan_ready),
       .m_axis_tvalid(m1_axis_tvalid),
       .m_axis_tready(m1_axis_tready),
@@ -968,7 +968,7 @@ module azd_core (
       .reg_proto_xon(reg_proto_xon),
       .reg_cal_timeout(reg_cal_timeout),
       .rs_pool_used(rs_pool_used),
-      .rs_ch_words(rs_ch_words),
+      .rs_ch_rows(rs_ch_rows),
       .cpl_req_words({PROTO_W{1'b0}}),
       .msg_rx_words({PROTO_W{1'b0}}),
       .pc_valid(pc_valid),

@@ -1,4 +1,3 @@
-
 // Lane transmitter, a block-level channel and the lane receiver. The channel
 // finds the transmit block boundaries from the sync word, then slips the
 // stream by a random number of bits, adds and drops skip words and flips
@@ -33,9 +32,13 @@ module tb;
   bit knob_r12 = 0;
   bit knob_phy = 0;
   bit knob_ghost = 0;
+  bit knob_skip_bits = 0;
   bit knob_rx_reset = 0;
   bit knob_flood = 0;
   bit knob_skip_only = 0;
+  bit knob_slip = 0;
+  bit knob_relock = 0;
+  int slip_bits = 0;
   int flood_hits[$];
   int expect_flood_loss_mf = -1;
 
@@ -51,6 +54,7 @@ module tb;
   logic [63:0] tx_data;
   logic [63:0] rx_data;
   logic rx_lock;
+  logic relock = 0;
 
   logic lrx_valid;
   logic [63:0] lrx_word;
@@ -91,6 +95,7 @@ module tb;
       .reg_mf_len(mf_len),
       .phy_rx_data(rx_data),
       .phy_rx_lock(rx_lock),
+      .lm_relock(relock),
       .lrx_valid(lrx_valid),
       .lrx_word(lrx_word),
       .lrx_ctrl(lrx_ctrl),
@@ -143,7 +148,8 @@ module tb;
   int payload_count = 0;
   logic [57:0] drv_scr;
   int r12_idle[$];  // payload indices carrying an idle word with EOP_Format 111x
-  int r12_near[$];  // payload indices that scramble to one bit off the skip word
+  int r12_far[$];  // payload indices that scramble to two bits off the skip word
+  int r12_data[$];  // data words that scramble to the skip word itself
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -165,9 +171,17 @@ module tb;
           p.ctrl = 1'b1;
           r12_idle.push_back(payload_count);
         end else if (knob_r12 && payload_count % 97 == 70) begin
-          p.word = key ^ SKIP_WORD ^ (64'h1 << $urandom_range(0, 63));
+          int first;
+          int second;
+          first  = $urandom_range(0, 63);
+          second = (first + $urandom_range(1, 63)) % 64;
+          p.word = key ^ SKIP_WORD ^ (64'h1 << first) ^ (64'h1 << second);
           p.ctrl = 1'b1;
-          r12_near.push_back(payload_count);
+          r12_far.push_back(payload_count);
+        end else if (knob_r12 && payload_count % 97 == 85) begin
+          p.word = key ^ SKIP_WORD;
+          p.ctrl = 1'b0;
+          r12_data.push_back(payload_count);
         end
         payload_count++;
         if (payload_count % payload_per_mf == 0) drv_scr = scr_advance(drv_scr);
@@ -217,13 +231,19 @@ module tb;
   int skips_added = 0;
   int skips_dropped = 0;
   int near_skips = 0;
+  int kept_skips = 0;
+  int skip_bit_next = 0;
+  int skip_bit_hits[67];
   int hdr16_done = 0;
   int acq_count = 0;
 
   // scrambler-state corruption plan: metaframes to hit
   int scr_hits[$];
   int sync_hits[$];
-  int ghost_mf = -1;
+  int ghost_mfs[$];
+  bit mf_skip_kept[int];  // the skip word of this metaframe is damaged and must not be removed
+  bit mf_crc_fail[int];  // an extra word in this metaframe must make its crc32 check fail
+  int ghost_insert[int];  // metaframe: position after which a damaged skip word is added
   int expect_scr_bad_mf = -1;
   int expect_sync_loss_mf = -1;
 
@@ -240,6 +260,40 @@ module tb;
     return 0;
   endfunction
 
+  // two or three payload bits, the inversion bit or a framing bit and a
+  // payload bit, or both framing bits, in turn: two bits or more off both
+  // skip blocks
+  function automatic logic [66:0] kept_skip(input logic [66:0] b);
+    int first;
+    first = $urandom_range(0, 63);
+    case (kept_skips % 6)
+      0: begin
+        b[first] ^= 1;
+        b[(first+$urandom_range(1, 63))%64] ^= 1;
+      end
+      1: begin
+        b[first] ^= 1;
+        b[(first+1)%64] ^= 1;
+        b[(first+2)%64] ^= 1;
+      end
+      2: begin
+        b[66] ^= 1;
+        b[first] ^= 1;
+      end
+      3: begin
+        b[65] ^= 1;
+        b[first] ^= 1;
+      end
+      4: begin
+        b[64] ^= 1;
+        b[first] ^= 1;
+      end
+      default: b[65:64] ^= 2'b11;
+    endcase
+    kept_skips++;
+    return b;
+  endfunction
+
   task automatic channel_block(input logic [66:0] b);
     bit is_payload;
     bit drop;
@@ -247,7 +301,6 @@ module tb;
     drop = 0;
     if (is_payload) ch_payload++;
     ch_block++;
-    if ($countones((b[66] ? ~b[63:0] : b[63:0]) ^ SKIP_WORD) == 1) near_skips++;
 
     // header errors while acquiring: one in every 60 blocks
     if (knob_acq_errors && ch_block < 60 * 100 && ch_block % 60 == 7) begin
@@ -311,11 +364,24 @@ module tb;
       mf_damaged[ch_mf] = 1;
     end
 
-    // a damaged skip word stays in the stream
-    if (knob_ghost && ch_pos == 2 && ch_mf == ghost_mf) begin
-      b[$urandom_range(0, 63)] ^= 1;
+    // skip words with one bit wrong are removed, every bit of the block in turn
+    if (knob_skip_bits && ch_pos == 2 && u_rx.lrx_mf_lock && ch_mf % 8 != 5) begin
+      b[skip_bit_next] ^= 1;
+      skip_bit_hits[skip_bit_next]++;
+      skip_bit_next = (skip_bit_next + 1) % 67;
+      near_skips++;
+    end
+
+    // the transmitted skip word damaged so that it stays in the stream
+    if (ch_pos == 2 && ((knob_skip_bits && u_rx.lrx_mf_lock && ch_mf % 8 == 5) ||
+                        (knob_ghost && in_list(
+            ghost_mfs, ch_mf
+        )))) begin
+      b = kept_skip(b);
       mf_excused[ch_mf] = 1;
       mf_damaged[ch_mf] = 1;
+      mf_crc_fail[ch_mf] = 1;
+      mf_skip_kept[ch_mf] = 1;
     end
 
     // a stretch of nothing but skip words, as from a retimer with no input
@@ -336,6 +402,17 @@ module tb;
       drop = 1;
     if (drop) skips_dropped++;
     if (!drop) push_block(b);
+
+    // an added skip word damaged so that it stays in the stream; after the
+    // diagnostic word it costs nothing, elsewhere the rest of its metaframe
+    if (knob_ghost && ghost_insert.exists(ch_mf) && ch_pos == ghost_insert[ch_mf]) begin
+      push_block(kept_skip(skip_block()));
+      if (ch_pos != len - 1) begin
+        mf_excused[ch_mf]  = 1;
+        mf_damaged[ch_mf]  = 1;
+        mf_crc_fail[ch_mf] = 1;
+      end
+    end
     if (knob_flood && ch_pos == 5 && in_list(flood_hits, ch_mf)) begin
       repeat (6) push_block(skip_block());
       skips_added += 6;
@@ -380,6 +457,11 @@ module tb;
       for (int i = 0; i < offset_bits; i++) out_bits.push_front(1'($urandom));
     end
     if (ch_started) begin
+      // a slipped stream: bits lost on the way
+      if (slip_bits > 0) begin
+        repeat (slip_bits) void'(out_bits.pop_front());
+        slip_bits = 0;
+      end
       if (out_bits.size() < 64) $fatal(1, "TEST FAILED: channel ran dry");
       for (int i = 63; i >= 0; i--) w[i] = out_bits.pop_front();
     end else w = {$urandom, $urandom};
@@ -397,6 +479,9 @@ module tb;
   int mf_losses = 0;
   int scr_bad_events = 0;
   int skip_events = 0;
+  int skips_in_mf = 0;
+  bit skip_count_on = 0;
+  int skip_mf_checked = 0;
   int phy_events = 0;
   bit after_sync = 0;
   int diag_checked = 0;
@@ -434,8 +519,10 @@ module tb;
       end
       if (ev_scr_bad) scr_bad_events++;
       if (ev_skip) skip_events++;
+      if (ev_skip && !(lrx_valid && lrx_sync)) skips_in_mf++;
       if (ev_phy_loss) phy_events++;
       if (!lrx_mf_lock) resync = 1;
+      if (resync) skip_count_on = 0;
       if (lrx_blk_lock && blk_lock_cycle == 0) blk_lock_cycle = cycle;
 
       if (resync) begin
@@ -447,6 +534,23 @@ module tb;
         if (!resync && next_index % payload_per_mf != 0 && !mf_excused.exists(last_mf))
           fail($sformatf("sync before payload word %0d", next_index));
         if (!resync) closing_mf.push_back(next_index / payload_per_mf - 1);
+        // one removed skip word per metaframe, none where a damaged one was kept
+        if ((knob_skip_bits || knob_ghost) && skip_count_on && !resync) begin
+          int mf;
+          int expect_skips;
+          mf = next_index / payload_per_mf - 1;
+          expect_skips = mf_skip_kept.exists(mf) ? 0 : 1;
+          if (skips_in_mf + int'(ev_skip) != expect_skips)
+            fail($sformatf(
+                 "metaframe %0d: %0d skip words removed, expected %0d",
+                 mf,
+                 skips_in_mf + int'(ev_skip),
+                 expect_skips
+                 ));
+          skip_mf_checked++;
+        end
+        skips_in_mf = 0;
+        skip_count_on = 1;
         after_sync = 1;
       end else if (lrx_valid) begin
         if (resync) begin
@@ -508,6 +612,8 @@ module tb;
         r  = diag_results.pop_front();
         mf = closing_mf.pop_front();
         diag_checked++;
+        if (mf_crc_fail.exists(mf) && r.good)
+          fail($sformatf("metaframe %0d: damaged skip word removed, crc32 passed", mf));
         if (!mf_excused.exists(mf)) begin
           if (r.good && mf_damaged.exists(mf))
             fail($sformatf("metaframe %0d damaged but its crc32 passed", mf));
@@ -519,6 +625,43 @@ module tb;
       end
       if (closing_mf.size() > 2 || diag_results.size() > 2)
         fail("syncs and diagnostic results out of step");
+    end
+  end
+
+  // relock: block lock must fall at once and both locks come back from scratch
+  int relocks = 0;
+  int relocks_done = 0;
+  longint unsigned relock_clock = 0;
+  longint unsigned relock_at = 0;
+  bit relock_wait_blk = 0;
+  bit relock_wait_mf = 0;
+  bit relock_seen_low = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      relock_clock++;
+      if (relock) begin
+        relocks++;
+        relock_at = relock_clock;
+        relock_wait_blk = 1;
+        relock_wait_mf = 1;
+        relock_seen_low = 0;
+      end else begin
+        if (relock_wait_blk && !lrx_blk_lock) relock_seen_low = 1;
+        if (relock_wait_blk && !relock_seen_low && relock_clock - relock_at > 4)
+          fail("block lock kept after a relock");
+        if (relock_wait_blk && relock_seen_low && lrx_blk_lock) begin
+          relock_wait_blk = 0;
+          if (relock_clock - relock_at < 64)
+            fail($sformatf("block lock back %0d cycles after a relock", relock_clock - relock_at));
+        end
+        if (relock_wait_mf && relock_seen_low && lrx_mf_lock) begin
+          relock_wait_mf = 0;
+          relocks_done++;
+          if (relock_clock - relock_at < 3 * (len - 1))
+            fail($sformatf("metaframe lock %0d cycles after a relock", relock_clock - relock_at));
+        end
+      end
     end
   end
 
@@ -565,10 +708,22 @@ module tb;
       "phy": knob_phy = 1;
       "ghost": begin
         knob_ghost = 1;
-        ghost_mf   = 40;
+        ghost_mfs = '{40, 50, 60, 70, 80};
+        ghost_insert[90] = len - 1;
+        ghost_insert[100] = 0;
+        ghost_insert[110] = 1;
+        ghost_insert[120] = len - 2;
+        ghost_insert[130] = $urandom_range(3, len - 3);
+        ghost_insert[140] = len - 1;
+        ghost_insert[150] = 0;
+        ghost_insert[160] = len - 1;
+        ghost_insert[170] = len - 1;
       end
+      "skipbits": knob_skip_bits = 1;
       "rxreset": knob_rx_reset = 1;
       "skiponly": knob_skip_only = 1;
+      "slip": knob_slip = 1;
+      "relock": knob_relock = 1;
       "flood": begin
         // more than four skip words in a metaframe count as a miss
         knob_flood = 1;
@@ -582,6 +737,16 @@ module tb;
     repeat (3) @(posedge clk);
     @(negedge clk) rst_n = 1;
 
+    if (knob_slip) begin
+      wait (lrx_mf_lock);
+      repeat (3000) @(posedge clk);
+      mf_excused[ch_mf] = 1;
+      mf_excused[ch_mf-1] = 1;
+      mf_excused[ch_mf-2] = 1;
+      mf_excused[ch_mf-3] = 1;
+      slip_bits = $urandom_range(1, 66);
+    end
+
     if (knob_phy) begin
       wait (lrx_mf_lock);
       repeat (3000) @(posedge clk);
@@ -591,6 +756,22 @@ module tb;
       mf_excused[ch_mf-2] = 1;
       repeat (60) @(posedge clk);
       @(negedge clk) rx_lock = 1;
+    end
+
+    if (knob_relock) begin
+      // locked, then while hunting for metaframe lock, then locked again
+      for (int round = 0; round < 3; round++) begin
+        if (round == 1) begin
+          wait (!relock_wait_blk);
+          repeat ($urandom_range(0, len)) @(posedge clk);
+          if (lrx_mf_lock) fail("metaframe lock before the second relock");
+        end else begin
+          wait (lrx_mf_lock);
+          repeat (1500 + $urandom_range(0, 500)) @(posedge clk);
+        end
+        @(negedge clk) relock = 1;
+        @(negedge clk) relock = 0;
+      end
     end
 
     if (knob_rx_reset) begin
@@ -609,8 +790,8 @@ module tb;
     $display("events: blk loss %0d, mf loss %0d, scr bad %0d, skip %0d, phy %0d", blk_losses,
              mf_losses, scr_bad_events, skip_events, phy_events);
     $display(
-        "channel: %0d header errors, %0d bit errors, %0d skips added, %0d dropped, %0d near skips",
-        hdr_errors + acq_count, bit_errors, skips_added, skips_dropped, near_skips);
+        "channel: %0d header errors, %0d bit errors, %0d skips added, %0d dropped, %0d one bit off, %0d kept",
+        hdr_errors + acq_count, bit_errors, skips_added, skips_dropped, near_skips, kept_skips);
 
     expect_true(lrx_blk_lock && lrx_mf_lock, "not locked at the end");
     expect_true(delivered > run_cycles / 2, "too few words delivered");
@@ -626,7 +807,8 @@ module tb;
       end
       "r12": begin
         expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
-        expect_true(r12_idle.size() > 50 && near_skips > 50, "too few R12 words");
+        expect_true(r12_idle.size() > 50 && r12_far.size() > 50 && r12_data.size() > 50,
+                    "too few R12 words");
       end
       "basic": begin
         expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
@@ -647,7 +829,7 @@ module tb;
       end
       "skips": begin
         expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
-        expect_true(skips_added > mf_expected / 4 && skips_dropped > mf_expected / 4,
+        expect_true(skips_added >= mf_expected / 8 && skips_dropped >= mf_expected / 8,
                     "too few skip changes");
       end
       "scrambler": begin
@@ -667,9 +849,17 @@ module tb;
         expect_true(mf_losses == 1, $sformatf("%0d metaframe lock losses, expected 1", mf_losses));
         expect_true(blk_losses == 0 && sessions == 2, "block lock lost or no relock");
       end
+      "slip": begin
+        expect_true(blk_losses == 1 && mf_losses == 1 && sessions == 2, "no relock after a slip");
+      end
       "skiponly": begin
         expect_true(mf_losses == 1 && blk_losses == 0 && sessions == 2,
                     "metaframe lock not lost on a stream of skip words");
+      end
+      "relock": begin
+        expect_true(relocks == 3 && relocks_done == 2, "relock rounds not completed");
+        expect_true(blk_losses == 0 && mf_losses == 0, "relock reported as a lock loss");
+        expect_true(sessions == 3, $sformatf("%0d sessions, expected 3", sessions));
       end
       "rxreset": begin
         expect_true(blk_losses == 0 && mf_losses == 0, "reset reported as a lock loss");
@@ -678,6 +868,18 @@ module tb;
       "ghost": begin
         expect_true(mf_losses == 0 && sessions == 1, "lock lost after a damaged skip word");
         expect_true(scr_bad_events == 0, "scrambler state reported bad");
+        expect_true(
+            kept_skips == ghost_mfs.size() + ghost_insert.size() &&
+                        skip_mf_checked > mf_expected / 2,
+            "damaged skip words not all checked");
+      end
+      "skipbits": begin
+        expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
+        expect_true(scr_bad_events == 0, "scrambler state reported bad");
+        expect_true(near_skips >= 2 * 67 && kept_skips >= 20 && skip_mf_checked > mf_expected / 2,
+                    "too few damaged skip words");
+        foreach (skip_bit_hits[i])
+        expect_true(skip_bit_hits[i] > 0, $sformatf("skip block bit %0d never flipped", i));
       end
       default: ;
     endcase

@@ -1,4 +1,5 @@
 -Irtl/include
+rtl/common/azd_reset_sync.v
 rtl/lane/azd_scrambler.v
 rtl/lane/azd_crc32_64.v
 rtl/lane/azd_disparity.v

@@ -1,4 +1,3 @@
-
 // Reference model of one transmit lane, written from the link format: it
 // finds the sync word in the PHY bit stream, then checks every block against
 // a bit-serial scrambler, a bit-serial CRC32 and the disparity rule.
@@ -110,6 +109,9 @@ module lane_tx_bench #(
   int run_kind = 0;
   int run_left = 0;
 
+  // the reset comes through a synchronizer, unknown until its first edge
+  bit reset_seen = 0;
+
   function automatic logic [63:0] next_payload(input logic [63:0] stream_key);
     if (run_left == 0) begin
       run_kind = $urandom_range(0, 5);
@@ -127,6 +129,7 @@ module lane_tx_bench #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      reset_seen = 1;
       map_word <= '0;
       map_ctrl <= 1'b0;
       diag_fields <= '0;
@@ -142,7 +145,7 @@ module lane_tx_bench #(
       take_block.delete();
       mf_lengths.delete();
       mf_lengths.push_back(expected_len(mf_len_init));
-    end else begin
+    end else if (reset_seen) begin
       cycle++;
       if (take_nxt) begin
         payload_t p;
@@ -199,7 +202,7 @@ module lane_tx_bench #(
   // cadence: any 64 consecutive blocks take exactly 67 cycles
 
   always @(posedge clk) begin
-    if (rst_n && take_cycle.size() > 0) begin
+    if (rst_n && reset_seen && take_cycle.size() > 0) begin
       int n;
       n = take_cycle.size() - 1;
       for (int back = n - 1; back >= 0 && back >= n - 70; back--) begin
@@ -226,6 +229,8 @@ module lane_tx_bench #(
   longint unsigned consumed_bits = 0;
   longint unsigned latency_min = '1;
   longint unsigned latency_max = 0;
+  bit reset_low_q = 0;
+  int reset_words = 0;
 
   function automatic void consume(int count);
     for (int i = 0; i < count; i++) begin
@@ -292,8 +297,9 @@ module lane_tx_bench #(
       if (sent.size() == 0) fail("payload block with no word sent");
       else begin
         payload_t p = sent.pop_front();
-        // cycle in which the block's first bit is on phy_tx_data, after its sample
-        longint unsigned latency = consumed_bits / 64 + 1 - take_cycle[payload_index];
+        // cycle in which the block's first bit is on phy_tx_data, after its
+        // sample (the stream starts behind the reset word)
+        longint unsigned latency = consumed_bits / 64 + 2 - take_cycle[payload_index];
         if (latency < latency_min) latency_min = latency;
         if (latency > latency_max) latency_max = latency;
         if (clear != p.word || (b[65:64] == 2'b10) != p.ctrl)
@@ -318,6 +324,11 @@ module lane_tx_bench #(
   endtask
 
   always @(posedge clk) begin
+    // the PHY output is zero during reset and in the first cycle after it
+    if (reset_low_q) begin
+      if (phy_data !== '0) fail($sformatf("phy_tx_data %h in reset", phy_data));
+      reset_words++;
+    end
     if (!rst_n) begin
       stream.delete();
       aligned = 0;
@@ -325,7 +336,7 @@ module lane_tx_bench #(
       consumed_bits = 0;
       payload_index = 0;
       mon_mf = 0;
-    end else begin
+    end else if (reset_seen && !reset_low_q) begin
       for (int i = 63; i >= 0; i--) stream.push_back(phy_data[i]);
       if (!aligned) begin
         while (stream.size() >= 67 && !aligned) begin
@@ -349,13 +360,15 @@ module lane_tx_bench #(
           max_abs_rd = wire_rd < 0 ? -wire_rd : wire_rd;
       end
     end
+    reset_low_q = !rst_n;
   end
 
 endmodule
 
 module tb;
   logic clk = 0;
-  logic rst_n = 0;
+  logic rst_pin_n = 0;
+  logic rst_n;
   logic [13:0] mf_len;
   int unsigned seed = 1;
   int unsigned run_cycles = 20000;
@@ -364,6 +377,13 @@ module tb;
   bit change_len = 0;
 
   always #1 clk = ~clk;
+
+  // released on the clock as in the core
+  azd_reset_sync u_reset_sync (
+      .clk(clk),
+      .rst_in_n(rst_pin_n),
+      .rst_out_n(rst_n)
+  );
 
   lane_tx_bench #(
       .LANE(0)
@@ -384,7 +404,7 @@ module tb;
 
   // every instance must produce the same take timing
   always @(posedge clk)
-    if (rst_n && !change_len &&
+    if (rst_n && lane0.reset_seen && !change_len &&
         (lane0.take_nxt !== lane11.take_nxt || lane0.mf_start_nxt !== lane11.mf_start_nxt))
       $fatal(1, "TEST FAILED: lanes disagree on take timing");
 
@@ -397,18 +417,20 @@ module tb;
     void'($urandom(seed));
     mf_len = 14'(requested_len);
     repeat (3) @(posedge clk);
-    @(negedge clk) rst_n = 1;
+    @(negedge clk) rst_pin_n = 1;
     if (reset_at != 0) begin
       repeat (reset_at) @(posedge clk);
-      @(negedge clk) rst_n = 0;
+      @(negedge clk) rst_pin_n = 0;
       repeat (3) @(posedge clk);
-      @(negedge clk) rst_n = 1;
+      @(negedge clk) rst_pin_n = 1;
     end
     repeat (run_cycles) @(posedge clk);
     report(0, lane0.mf_checked, lane0.payload_checked, lane0.inversions, lane0.max_abs_rd,
-           lane0.cadence_checked, lane0.flat_blocks, lane0.latency_min, lane0.latency_max);
+           lane0.cadence_checked, lane0.flat_blocks, lane0.latency_min, lane0.latency_max,
+           lane0.reset_words);
     report(11, lane11.mf_checked, lane11.payload_checked, lane11.inversions, lane11.max_abs_rd,
-           lane11.cadence_checked, lane11.flat_blocks, lane11.latency_min, lane11.latency_max);
+           lane11.cadence_checked, lane11.flat_blocks, lane11.latency_min, lane11.latency_max,
+           lane11.reset_words);
     if (lane0.errors != 0 || lane11.errors != 0) $fatal(1, "TEST FAILED: model mismatches");
     $display("TEST PASSED");
     $finish;
@@ -416,15 +438,17 @@ module tb;
 
   task automatic report(input int lane, input int mfs, input int words, input int inversions,
                         input int max_rd, input int cadence, input int flat,
-                        input longint unsigned lat_min, input longint unsigned lat_max);
+                        input longint unsigned lat_min, input longint unsigned lat_max,
+                        input int reset_words);
     $display(
-        "lane %0d: %0d metaframes, %0d payload words, %0d inversions, max |rd| %0d, %0d cadence checks, %0d flat blocks, latency %0d..%0d",
-        lane, mfs, words, inversions, max_rd, cadence, flat, lat_min, lat_max);
+        "lane %0d: %0d metaframes, %0d payload words, %0d inversions, max |rd| %0d, %0d cadence checks, %0d flat blocks, latency %0d..%0d, %0d reset words",
+        lane, mfs, words, inversions, max_rd, cadence, flat, lat_min, lat_max, reset_words);
     if (mfs < 3) $fatal(1, "TEST FAILED: lane %0d: too few metaframes", lane);
     if (words < 100) $fatal(1, "TEST FAILED: lane %0d: too few payload words", lane);
     if (cadence < 10) $fatal(1, "TEST FAILED: lane %0d: cadence not checked", lane);
     if (inversions == 0) $fatal(1, "TEST FAILED: lane %0d: no inversion seen", lane);
     if (flat < 100) $fatal(1, "TEST FAILED: lane %0d: too few flat wire blocks", lane);
+    if (reset_words == 0) $fatal(1, "TEST FAILED: lane %0d: reset output not checked", lane);
   endtask
 
   initial begin
