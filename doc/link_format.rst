@@ -65,11 +65,26 @@ L-1             diagnostic
 ==============  ============================================================
 
 Because ``L`` is even, a beat never straddles a metaframe in the 8-lane map.
+METAFRAME.LENGTH is taken as 64 when it is below 64 and as 8192 when it is
+above 8192, and bit 0 is ignored. The transmitter and the receiver apply the
+same rule.
+
 Retimers may add or drop skip words anywhere on a lane. The receiver removes
-a word as a skip only when its framing bits are 10 and, after inversion is
-removed, all 64 bits equal the skip word. It counts metaframe positions in
-the words that remain, so a metaframe is ``L - 1`` words from sync to sync
-on the receive side, with the diagnostic word at position ``L - 2``.
+a block as a skip when its 67 bits differ in at most one bit from either form
+of the skip block, which is inversion bit 0, framing 10 and the skip word, or
+inversion bit 1, framing 10 and the inverted skip word. A skip block with a
+single bit error anywhere is therefore still removed. Payload and diagnostic
+words are scrambled, so one of them comes that close only by chance, and
+sync and scrambler-state words differ from both forms in at least three bits.
+A single bit error cannot turn an idle control word into a skip word, since
+the idle word is scrambled on the wire.
+
+The receiver counts metaframe positions in the words that remain, so a
+metaframe is ``L - 1`` words from sync to sync on the receive side, with the
+diagnostic word at position ``L - 2``. Up to four skip words are removed in
+one metaframe with no other effect. The fifth counts as one miss of the
+metaframe lock, the count restarts, and the sync slot of that metaframe then
+counts neither as a hit nor as a miss.
 
 Framing words
 ~~~~~~~~~~~~~
@@ -128,11 +143,17 @@ Lane             Seed                 First keystream word  State after it
 15               ``0E2AD5EED123457``  ``857173D3EB87F706``  ``17173D3EB87F706``
 ===============  ===================  ====================  ====================
 
-The receiver loads its descrambler from every scrambler-state word. Before
-loading, it compares the word with its running state, and three consecutive
-metaframes whose scrambler-state word mismatches set the lane's bad
-scrambler state. A matching word clears it. A single corrupted state word
-gives two mismatches at most, so it never sets bad state.
+The receiver compares each scrambler-state word with its running
+descrambler state. A word whose framing bits are not 10 or whose type is not
+the scrambler-state type is never loaded. Otherwise the word is loaded when
+the lane is not metaframe-locked, when the lane's bad scrambler state is set,
+or when the word differs from the running state in more than four bits. A
+word that differs in one to four bits is taken as a damaged copy of the
+running state, so it counts as a mismatch and is not loaded. Three
+consecutive metaframes whose scrambler-state word mismatches set the lane's
+bad scrambler state. A word equal to the running state clears the mismatch
+count and the bad state. A single corrupted state word therefore never sets
+bad state.
 
 Disparity
 ---------
@@ -154,14 +175,28 @@ A header is valid when bits 65:64 are 01 or 10.
 
 * Block lock is gained after 64 consecutive valid headers. Before lock, each
   invalid header slips the gearbox by one bit and restarts the count.
-* Block lock is lost when a window of 64 consecutive blocks holds 16 or more
-  invalid headers. Windows follow each other without overlap.
+* Block lock is lost when 16 or more of the last 64 blocks have invalid
+  headers. The window slides by one block with every block.
 * Metaframe lock is gained after four sync words, each ``L - 1`` words after
-  the previous one. A sync word matches on all 64 bits with framing 10.
-* Metaframe lock is lost after four consecutive metaframes whose sync
-  position does not hold the sync word.
+  the previous one. A sync word matches on all 64 bits with framing 10. While
+  the lane is not locked, a sync word at any other position restarts the
+  count from that word.
+* Metaframe lock is lost after four consecutive metaframes whose sync slot
+  does not hold the sync word.
+* While the lane is locked the sync slot is positional. The word in it is
+  passed on, marked as the sync word, even when it is damaged, and it counts
+  as a miss, so a bit error in a sync word never moves the rows seen by the
+  deskew unit.
+* A skip block damaged in two or more bits is not removed and puts one word
+  too many into its metaframe. When the word after a missed sync slot is the
+  sync word, the slot moves onto it and counts as a hit. That metaframe's
+  CRC32 check fails and its payload after the extra word is wrong on this
+  lane, and the next metaframe is received correctly.
+* A relock command from the link manager, given on entering retrain, drops
+  block lock at once and metaframe lock with it. The lane then acquires both
+  again from its present gearbox position. A relock is not counted as a lock
+  loss.
 * Scrambler-state, skip and diagnostic words are not passed on from the lane.
-  The sync word is passed on, marked, for deskew.
 
 The deskew unit aligns the lanes of the receive map on a common sync word.
 Its FIFOs are 64 words deep and absorb skew of up to 32 blocks between the

@@ -70,7 +70,9 @@ Reset epoch
 Each side sends its own 3-bit epoch in EPOCH and the last epoch it has seen
 from the far side in PEER. The first epoch seen after a side's own reset is
 recorded without further action. Any later change of the far side's EPOCH in
-a good diagnostic word with STATE aligned or up is a peer reset. A retrain
+a good diagnostic word with STATE aligned or up is a peer reset. The side
+then leaves UP, and the peer reset takes effect only once its own link is
+down, so no beat of the old epoch is accepted after the new epoch is known. A retrain
 keeps the epoch, so it is never mistaken for a reset.
 
 On a peer reset the surviving side does the following:
@@ -96,7 +98,10 @@ When a lane of the active 16-lane receive map becomes unhealthy, the
 following happens, with R the receiving side and T the far transmitter:
 
 #. R stops committing and discards everything after its commit point.
-#. R sends the new HEALTH vector and MAP_REQ 1 in its next diagnostic words.
+#. R sends MAP_REQ 1 in its next diagnostic words. While MAP_REQ is 1 the
+   HEALTH field carries the eight lanes of the requested map, frozen when the
+   request is made, so a lane that recovers or fails while the request is
+   pending cannot change the map T adopts.
 #. T adopts the 8-lane map of the lowest eight healthy lanes of that HEALTH
    vector. The diagnostic word that closes T's last metaframe in the 16-lane
    map carries MAP_ECHO 1, and the next metaframe is sent in the 8-lane map.
@@ -115,6 +120,19 @@ the adoption take at most two metaframes, and the switch happens at the
 third boundary at most. With one replay round trip traffic resumes well
 inside eight metaframes. The replay buffer, sequence numbers and commit
 point are kept, so no beat and no AXI transaction is lost.
+
+The fields of the far side are taken from the lowest lane whose diagnostic
+word passed CRC32, whether or not that lane belongs to the receive map, so the
+exchange goes on when every lane of an old map has failed.
+
+An alignment loss in UP does not retrain at once. A stuck lane can overflow
+the deskew FIFOs within about 30 cycles, before its block lock drops after
+16 invalid headers, so the side waits up to 128 cycles for an active lane to
+turn unhealthy and degrades if one does. Only when none does within 128
+cycles does it retrain. After a retrain, LOCK decides no earlier than 255
+cycles after it is entered, so lane status from before the relock is never
+used. T holds its retry freeze until the second metaframe start after it
+adopts a new map, which covers a receiver that switches one boundary late.
 
 The map widens again only on a retrain requested through CTRL.RETRAIN. A
 lane that fails in an 8-lane map leads to a retrain, which chooses a new
