@@ -53,7 +53,7 @@ module azd_crc24_beat (
   output reg [WORDS*CRC_W-1:0] crc_out_value;
 
   // serial reference step, msb first
-  function [CRC_W-1:0] crc_bits;
+  function automatic [CRC_W-1:0] crc_bits;
     input [CRC_W-1:0] state;
     input [AZD_WORD_W-1:0] word;
     input integer nbits;
@@ -69,7 +69,7 @@ module azd_crc24_beat (
   endfunction
 
   // rows of the word input matrix, row r at [r*64 +: 64]
-  function [CRC_W*AZD_WORD_W-1:0] input_rows;
+  function automatic [CRC_W*AZD_WORD_W-1:0] input_rows;
     input integer nbits;
     integer r, j;
     reg [CRC_W-1:0] column;
@@ -83,7 +83,7 @@ module azd_crc24_beat (
   endfunction
 
   // rows of the state matrix after k zero words, row r at [r*24 +: 24]
-  function [CRC_W*CRC_W-1:0] power_rows;
+  function automatic [CRC_W*CRC_W-1:0] power_rows;
     input integer k;
     integer r, j, n;
     reg [CRC_W-1:0] column;
@@ -97,7 +97,7 @@ module azd_crc24_beat (
     end
   endfunction
 
-  function [CRC_W-1:0] state_mul;
+  function automatic [CRC_W-1:0] state_mul;
     input [CRC_W*CRC_W-1:0] rows;
     input [CRC_W-1:0] state;
     integer r;
@@ -106,7 +106,7 @@ module azd_crc24_beat (
     end
   endfunction
 
-  function [CRC_W-1:0] word_mul;
+  function automatic [CRC_W-1:0] word_mul;
     input [CRC_W*AZD_WORD_W-1:0] rows;
     input [AZD_WORD_W-1:0] word;
     integer r;
@@ -242,15 +242,14 @@ module azd_crc24_beat (
           if (src_link[k]) begin
             nxt_point[k*CRC_W+:CRC_W] = LINK_BASE ^ src_contrib[k*CRC_W+:CRC_W];
             nxt_point_fresh[k] = 1'b1;
-            if (src_restart_ok[k]) begin
-              nxt_part  = AZD_CRC24_INIT;
-              nxt_fresh = 1'b1;
-            end
           end else if (src_seg[k]) begin
             nxt_point[k*CRC_W+:CRC_W] = stepped;
             nxt_point_fresh[k] = nxt_fresh;
             nxt_point_count[k*CNT_W+:CNT_W] = nxt_count;
-            nxt_part = AZD_CRC24_INIT;
+          end
+          // the selects depend on word kinds only, so the remainder passes two mux levels per word
+          if (src_seg[k] || (src_link[k] && src_restart_ok[k])) begin
+            nxt_part  = AZD_CRC24_INIT;
             nxt_fresh = 1'b1;
           end else if (!src_ctrl[k]) begin
             nxt_part  = stepped;

@@ -39,7 +39,7 @@ module azd_ctrl_stamp (
   output reg [WORDS-1:0] st_beat_ctrl;
 
   // rotate a one-hot chunk index by another
-  function [CHUNKS-1:0] chunk_add;
+  function automatic [CHUNKS-1:0] chunk_add;
     input [CHUNKS-1:0] a;
     input [CHUNKS-1:0] b;
     integer i, j;

@@ -117,7 +117,7 @@ module azd_rx_commit (
   wire [SLOTS*AZD_POS_W-1:0] cs_close_pos;
   wire [SLOTS*EOPF_W-1:0] cs_close_eopf;
   wire [SLOTS-1:1] cs_open;
-  wire [SLOTS*AZD_POS_W-1:AZD_POS_W] cs_open_pos;
+  wire [SLOTS*N_W-1:N_W] cs_open_lo;
   wire [SLOTS*AZD_CH_W-1:AZD_CH_W] cs_open_ch;
   wire [SLOTS-1:1] cs_open_sop;
 
@@ -145,7 +145,7 @@ module azd_rx_commit (
       .cs_close_pos(cs_close_pos),
       .cs_close_eopf(cs_close_eopf),
       .cs_open(cs_open),
-      .cs_open_pos(cs_open_pos),
+      .cs_open_lo(cs_open_lo),
       .cs_open_ch(cs_open_ch),
       .cs_open_sop(cs_open_sop)
   );
@@ -204,12 +204,12 @@ module azd_rx_commit (
         cm_lo[k] = {1'b0, cs_first};
         cm_present[k] = cm_open0;
       end else begin
-        cm_lo[k] = {1'b0, cs_open_pos[k*AZD_POS_W+:AZD_POS_W]} + 1'b1;
+        cm_lo[k] = cs_open_lo[k*N_W+:N_W];
         cm_present[k] = cs_open[k];
       end
       cm_hi[k] = cs_closed[k] ? {1'b0, cs_close_pos[k*AZD_POS_W+:AZD_POS_W]} : WORDS[N_W-1:0];
       cm_n[k] = cm_hi[k] - cm_lo[k];
-      cm_nonempty[k] = cm_n[k] != {N_W{1'b0}};
+      cm_nonempty[k] = cm_hi[k] != cm_lo[k];
     end
 
     // the last burst still open at the end of the beat holds the undecided words
@@ -291,6 +291,8 @@ module azd_rx_commit (
   wire cm_flush = cm_roll || cm_take_resume;
   wire [PTR_W-1:0] cm_head_next = cm_head + {{PTR_W - 1{1'b0}}, cm_emit};
   wire [PTR_W-1:0] cm_wr_addr = cm_flush ? cm_head_next : cm_tail;
+  wire [PTR_W:0] cm_count_up = cm_count + 1'b1;
+  wire [PTR_W:0] cm_count_down = cm_count - 1'b1;
   integer e;
 
   always @(posedge clk or negedge rst_n) begin
@@ -333,8 +335,9 @@ module azd_rx_commit (
           cm_pend_count <= {{PEND_W - 1{1'b0}}, cm_pend_new};
         end
       end else begin
-        cm_head  <= cm_head_next;
-        cm_count <= cm_count + {{PTR_W{1'b0}}, cm_write} - {{PTR_W{1'b0}}, cm_emit};
+        cm_head <= cm_head_next;
+        if (cm_write && !cm_emit) cm_count <= cm_count_up;
+        else if (!cm_write && cm_emit) cm_count <= cm_count_down;
         if (cm_resolve || cm_discard) begin
           cm_pend <= {DEPTH{1'b0}};
           cm_pend_count <= {PEND_W{1'b0}};

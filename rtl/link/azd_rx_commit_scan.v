@@ -22,7 +22,7 @@ module azd_rx_commit_scan (
     cs_close_pos,
     cs_close_eopf,
     cs_open,
-    cs_open_pos,
+    cs_open_lo,
     cs_open_ch,
     cs_open_sop
 );
@@ -33,6 +33,7 @@ module azd_rx_commit_scan (
   localparam integer WORDS = AZD_BEAT_WORDS;
   localparam integer EOPF_W = AZD_CW_EOPF_HI - AZD_CW_EOPF_LO + 1;
   localparam integer SLOTS = 3;
+  localparam integer N_W = AZD_POS_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -57,11 +58,11 @@ module azd_rx_commit_scan (
   output reg [SLOTS*AZD_POS_W-1:0] cs_close_pos;
   output reg [SLOTS*EOPF_W-1:0] cs_close_eopf;
   output reg [SLOTS-1:1] cs_open;
-  output reg [SLOTS*AZD_POS_W-1:AZD_POS_W] cs_open_pos;
+  output reg [SLOTS*N_W-1:N_W] cs_open_lo;
   output reg [SLOTS*AZD_CH_W-1:AZD_CH_W] cs_open_ch;
   output reg [SLOTS-1:1] cs_open_sop;
 
-  function [WORDS-1:0] upto;
+  function automatic [WORDS-1:0] upto;
     input [WORDS-1:0] v;
     integer s;
     begin
@@ -70,14 +71,14 @@ module azd_rx_commit_scan (
     end
   endfunction
 
-  function [WORDS-1:0] first_one;
+  function automatic [WORDS-1:0] first_one;
     input [WORDS-1:0] v;
     begin
       first_one = v & ~(upto(v) << 1);
     end
   endfunction
 
-  function [AZD_POS_W-1:0] encode;
+  function automatic [AZD_POS_W-1:0] encode;
     input [WORDS-1:0] onehot;
     integer p;
     begin
@@ -229,7 +230,7 @@ module azd_rx_commit_scan (
     cs_close_pos <= {encode(cs_close2), encode(cs_close1), encode(cs_close0)};
     cs_close_eopf <= {cs_eopf2, cs_eopf1, cs_eopf0};
     cs_open <= {|(cs_burst2_s1 & cs_clean), |(cs_burst1_s1 & cs_clean)};
-    cs_open_pos <= {encode(cs_burst2_s1), encode(cs_burst1_s1)};
+    cs_open_lo <= {{1'b0, encode(cs_burst2_s1)} + 1'b1, {1'b0, encode(cs_burst1_s1)} + 1'b1};
     cs_open_ch <= {cs_ch2, cs_ch1};
     cs_open_sop <= {cs_sop2, cs_sop1};
   end

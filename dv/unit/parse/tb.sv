@@ -1,6 +1,3 @@
-// stamp -> lossy channel -> parse -> retry stand-in -> commit, against models written from the
-// link format: serial crc24, calendar chunks, acknowledge and sequence fields, control-word
-// checks, and per-channel burst and packet scoreboards
 module parse_env #(
     parameter int BUILD = 0
 ) (
@@ -24,7 +21,7 @@ module parse_env #(
   localparam logic [2:0] K_BURST = 3'b110, K_SOP = 3'b111, K_IDLE = 3'b100, K_LINK = 3'b101;
   localparam logic [3:0] L_IDLE = 4'h1, L_REPLAY = 4'h3;
 
-  // ---------------------------------------------------------------- settings
+  // settings
   int n_beats = 8000;
   int err_rate = 0;  // errors per 1000 beats
   int guard_rate = 0;  // per 1000 cycles a slice has no room
@@ -47,7 +44,7 @@ module parse_env #(
     return state;
   endfunction
 
-  // ---------------------------------------------------------------- duts
+  // duts
   logic map_tx_adv;
   logic lm_link_up;
   logic [BEAT_W-1:0] rt_beat_data;
@@ -166,7 +163,7 @@ module parse_env #(
       .cm_guard(cm_guard)
   );
 
-  // ---------------------------------------------------------------- traffic
+  // traffic
   typedef struct {
     int channel;
     bit sop;
@@ -347,7 +344,7 @@ module parse_env #(
     return t;
   endfunction
 
-  // ---------------------------------------------------------------- stamp model
+  // stamp model
   typedef struct {
     logic [BEAT_W-1:0] data;
     logic [WORDS-1:0] ctrl;
@@ -402,7 +399,7 @@ module parse_env #(
     return s;
   endfunction
 
-  // ---------------------------------------------------------------- transmit driver
+  // transmit driver
   txbeat_t tx_cur;
   bit tx_have = 0;
   int replay_from = -1;  // abs of the next beat to replay, -1 when not replaying
@@ -434,7 +431,7 @@ module parse_env #(
     end
   endfunction
 
-  // ---------------------------------------------------------------- receive model
+  // receive model
   typedef struct {
     logic [BEAT_W-1:0] data;
     logic [WORDS-1:0] ctrl;
@@ -457,7 +454,8 @@ module parse_env #(
   int crc_hits[WORDS];
   int crc_target = 0;
   bit target_pending = 0;
-  int injected = 0, unknown_made = 0, framing_made = 0;
+  bit rx_dirty = 0;
+  int injected = 0, unknown_made = 0, framing_made = 0, faults_made = 0;
 
   function automatic bit form_unknown(logic [63:0] w);
     logic [3:0] eopf = w[60:57];
@@ -473,24 +471,43 @@ module parse_env #(
                                         ref logic [WORDS-1:0] bad, input bit link_up,
                                         input bit inject, input int abs, input bit tx_link);
     pc_beat_t p;
-    int kind = inject ? $urandom_range(0, 9) : -1;
+    logic [WORDS-1:0] touched;
+    int kind = inject ? $urandom_range(0, 11) : -1;
     int pos = $urandom_range(0, WORDS - 1);
+    int closers = 0;
+    int cut = -1;
+    bit vary = ($urandom_range(0, 3) == 0);
+    int vary_pos = $urandom_range(0, WORDS - 1);
     bad = '0;
+    // protocol faults with good crc: three burst words in a beat, or data after an idle word
+    for (int i = 0; i < WORDS; i++) begin
+      if (ctrl[i] && data[64*i+63]) closers += (data[64*i+61+:3] != K_LINK);
+      if (cut < 0 && i < WORDS - 1 && ctrl[i] && !ctrl[i+1] && data[64*i+62+:2] == 2'b11) cut = i;
+    end
+    // every idle word must turn into a burst word, so none may sit behind damage
+    if (kind == 10 && (closers < 3 || rx_dirty)) kind = 0;
+    if (kind == 11 && cut < 0) kind = 0;
     if (inject) injected++;
     // error kinds that do not need the running crc
-    if (kind inside {[0 : 2]}) data[64*pos+$urandom_range(0, 63)] ^= 1'b1;
-    else if (kind inside {[3 : 5]}) target_pending = 1;
+    touched = '0;
+    if (kind inside {[0 : 2]}) begin
+      data[64*pos+$urandom_range(0, 63)] ^= 1'b1;
+      touched[pos] = 1'b1;
+    end else if (kind inside {[3 : 5]}) target_pending = 1;
     // a damaged control word waits for a beat with a control word at the target position
-    if (target_pending && ctrl[crc_target]) begin
+    if (target_pending && ctrl[crc_target] && kind != 10) begin
       data[64*crc_target+$urandom_range(0, 63)] ^= 1'b1;
+      touched[crc_target] = 1'b1;
       target_pending = 0;
       inject = 1;
     end
     if (kind == 6) begin
       bad[pos] = 1'b1;
+      touched[pos] = 1'b1;
       framing_made++;
     end else if (kind == 7 && ctrl[pos]) begin
       data[64*pos+63] = 1'b0;
+      touched[pos] = 1'b1;
       unknown_made++;
     end
     if (!link_up) rx_acc = INIT;
@@ -504,6 +521,9 @@ module parse_env #(
       logic [63:0] z = {w[63:24], 24'b0};
       logic [23:0] want;
       bit known;
+      bit modify;
+      // rewritten words get a good crc, so never over damaged data
+      if (touched[i]) rx_dirty = 1;
       if (bad[i] || !ctrl[i]) begin
         if (bad[i]) p.bad[i] = 1;
         rx_acc = serial(rx_acc, w);
@@ -514,20 +534,33 @@ module parse_env #(
         p.ev_unknown = 1;
         continue;
       end
-      // a good-crc word of an unknown form
-      if (kind inside {[8 : 9]} && i == pos) begin
+      // a good-crc word of an unknown form, a protocol fault, or other field values
+      modify = !rx_dirty;
+      if (rx_dirty) begin
+      end else if (kind inside {[8 : 9]} && i == pos) begin
         if (w[63:61] == K_LINK) z[60:57] = 4'hF;
         else if (w[62]) z[39:32] = 8'd67 + $urandom_range(0, 100);
         else z[60:57] = 4'b0100;
         unknown_made++;
-      end
-      if (w[63:61] == K_LINK) want = serial(INIT, z);
+      end else if (kind == 10 && w[63:61] == K_IDLE) begin
+        z[63:61] = K_BURST;
+        z[39:32] = $urandom_range(0, CHANNELS - 1);
+        faults_made++;
+      end else if (kind == 11 && i == cut) begin
+        z[63:61] = K_IDLE;
+        faults_made++;
+      end else if (vary && i == vary_pos) begin
+        if (w[63:61] != K_BURST && w[63:61] != K_SOP) z[39:32] = $urandom_range(0, 255);
+        z[31:24] = $urandom_range(0, 255);
+      end else modify = 0;
+      if (z[63:61] == K_LINK) want = serial(INIT, z);
       else want = serial(rx_acc, z);
-      if (kind inside {[8 : 9]} && i == pos) begin
+      if (modify) begin
         w = {z[63:24], want};
         data[64*i+:64] = w;
       end
       known = !form_unknown(w);
+      if (w[63:61] != K_LINK && w[23:0] == want) rx_dirty = 0;
       if (w[23:0] != want) begin
         p.bad[i] = 1;
         p.ev_crc = 1;
@@ -574,7 +607,7 @@ module parse_env #(
     return p;
   endfunction
 
-  // ---------------------------------------------------------------- receive scoreboard
+  // receive scoreboard
   burst_t got_burst[CHANNELS];
   bit got_open[CHANNELS];
   packet_t rx_pkt[CHANNELS];
@@ -697,6 +730,10 @@ module parse_env #(
         burst_t want;
         if (expect_bursts[ch].size() == 0) fail($sformatf("ch %0d: burst nobody sent", ch));
         want = expect_bursts[ch].pop_front();
+        if (want.words != b.words && $test$plusargs("debug"))
+          for (int w = 0; w < want.words.size() && w < b.words.size(); w++)
+          if (want.words[w] != b.words[w])
+            $display("  word %0d of the burst: got %016h sent %016h", w, b.words[w], want.words[w]);
         if (want.sop != b.sop || want.eopf != b.eopf || want.words != b.words)
           fail($sformatf(
                "ch %0d: burst sop %0d eopf %b %0d words, sent sop %0d eopf %b %0d words",
@@ -718,7 +755,7 @@ module parse_env #(
     end
   endfunction
 
-  // ---------------------------------------------------------------- clocked processes
+  // clocked processes
   int cycle = 0;
   int prev_adv = 0;
   bit forward_wait = 0;
@@ -860,6 +897,27 @@ module parse_env #(
       rr_valid  <= 1'b0;
       rr_resume <= 1'b0;
       rr_abort  <= 1'b0;
+      if ($test$plusargs("debug")) begin
+        if (cm_rollback) $display("%0d: rollback to %0d guard %0d", cycle, cm_commit_seq, cm_guard);
+        if (rr_valid)
+          $display("%0d: rr seq %0d resume %0d abort %0d", cycle, rr_seq, rr_resume, rr_abort);
+        if (cw_valid)
+          $display(
+              "%0d: cw commit now %0d segs %b ch %0d/%0d/%0d lo %0d/%0d/%0d n %0d/%0d/%0d",
+              cycle,
+              cm_commit_seq,
+              cw_seg_v,
+              cw_seg_ch[6:0],
+              cw_seg_ch[13:7],
+              cw_seg_ch[20:14],
+              cw_seg_lo[3:0],
+              cw_seg_lo[7:4],
+              cw_seg_lo[11:8],
+              cw_seg_n[4:0],
+              cw_seg_n[9:5],
+              cw_seg_n[14:10]
+          );
+      end
       if (cm_rollback) begin
         rollbacks++;
         if (cm_guard) guards++;
@@ -958,6 +1016,7 @@ module parse_env #(
       for (int i = 0; i < WORDS; i++)
       if (crc_hits[i] == 0 && err_rate >= 20) fail($sformatf("no crc failure at word %0d", i));
       if (!C2C && rollbacks == 0) fail("errors but no rollback");
+      if (err_rate >= 20 && faults_made == 0) fail("no protocol fault was made");
       if (C2C && aborts == 0) fail("errors but no abort");
     end
     if (guard_rate > 0 && !C2C && guards == 0) fail("no guard rollback");
@@ -967,9 +1026,9 @@ module parse_env #(
         C2C ? "c2c" : "d2d", next_abs, bursts_sent, packets_sent, bursts_got, packets_got,
         packets_flagged, packets_lost);
     $display(
-        "%s: %0d errors injected (%0d framing, %0d unknown), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
-        C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, rollbacks, guards, aborts,
-        three_seg_beats, zero_len_segs);
+        "%s: %0d errors injected (%0d framing, %0d unknown, %0d protocol), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
+        C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, faults_made, rollbacks, guards,
+        aborts, three_seg_beats, zero_len_segs);
   endtask
 
   bit done = 0;
