@@ -171,10 +171,22 @@ forced XOFF starts.
 Share limit
 ~~~~~~~~~~~
 
-A channel whose words held in its slice pool exceed SHARE_LIMIT (1024 words
-after reset) is advertised XOFF on its own until it falls to the limit again.
-The limit is a fairness measure, so that one stalled sink cannot take the
-whole pool. The pool threshold alone guarantees that no pool overflows.
+A channel is advertised XOFF on its own while it holds references in more
+rows of its slice pool than SHARE_LIMIT (24 after reset). A row is freed only
+when every word in it has left, so a channel whose sink is stalled keeps
+whole rows that it shares with other channels, and the limit therefore
+counts rows rather than words. Each burst segment written to a row is one
+reference, so the count is an upper bound of the rows the channel keeps from
+being freed, and with short bursts packed into one row the limit can act at
+a third of SHARE_LIMIT.
+
+Without receive errors a channel gains at most ``H + T`` rows after it
+passes its limit (158 in D2D, 198 in C2C). With the reset values a single
+stalled channel therefore stays below POOL_THRESH.XOFF (182 against 194 in
+D2D, 222 against 314 in C2C), and the other channels of its slice keep
+flowing. After a replay it can take its slice past the threshold until its
+sink resumes. The limit is a fairness measure, and the pool threshold alone
+guarantees that no pool overflows.
 
 Commit guard
 ~~~~~~~~~~~~

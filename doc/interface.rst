@@ -147,7 +147,17 @@ The arbiter of each port starts a burst only for a channel whose
 it serves round robin, and the order between channels is not specified. Once
 a burst has started it completes whatever ``chan_ready`` does, and only TREADY
 stalls it. A ``chan_ready`` bit that falls in the middle of a burst therefore
-takes effect at the next burst of that channel. Data of a channel whose bit
+takes effect at the next burst of that channel.
+A burst of channel ``c`` whose first transfer is presented in cycle ``t``
+was chosen in a cycle ``p`` in which ``chan_ready[c]`` was 1, where ``t - p``
+is at least 6 and at most 15 of the cycles ``p`` to ``t - 1`` are not stall
+cycles. A stall cycle is one in which TVALID is 1 and TREADY is 0. With
+TREADY held at 1 a burst therefore starts 6 to 15 cycles after a cycle in
+which its bit was 1, and a sink that clears ``chan_ready[c]`` sees no new
+burst of that channel start after 15 further cycles that are not stall
+cycles. A fixed figure would need the final choice at the output register,
+where a sink that drops its ready would block every other channel of the
+port. Data of a channel whose bit
 stays low remains in the reassembly pool and is limited by the flow control
 of :doc:`flow_control`. TVALID and the transfer do not change while TVALID is
 high and TREADY is low.
@@ -452,7 +462,8 @@ ACK_TIMEOUT         15:0     1024         cycles without acknowledge progress
                                           before a replay from the oldest beat
 POOL_THRESH.XOFF    9:0      194 / 314    rows held at which a slice goes XOFF
 POOL_THRESH.XON     25:16    128 / 256    rows held below which it returns XON
-SHARE_LIMIT         11:0     1024         words one channel may hold
+SHARE_LIMIT         9:0      24           row references one channel may hold
+                                          in its slice pool
 PROTO_THRESH.XOFF   11:0     3104 / 0     AXI request buffer XOFF, words
 PROTO_THRESH.XON    27:16    2560 / 0     AXI request buffer XON, words
 CAL_TIMEOUT         15:0     64 / 288     cycles without a good calendar round

@@ -247,7 +247,7 @@ Signal              Width  Meaning
 fc_xon              67     per channel, the scheduler may start a burst
 fc_tx_cal           80     calendar entries to advertise, 1 for XON
 rs_pool_used[s]     10     rows held in slice ``s``
-rs_ch_words[s]      384    words held per channel of slice ``s``, 12 bits each
+rs_ch_rows[s]       320    row references per channel of slice ``s``, 10 bits
 ==================  =====  ==================================================
 
 Link manager signals
@@ -301,7 +301,7 @@ reg_retry_timeout      16     RETRY_TIMEOUT
 reg_ack_timeout        16     ACK_TIMEOUT
 reg_pool_xoff          10     POOL_THRESH.XOFF, rows
 reg_pool_xon           10     POOL_THRESH.XON, rows
-reg_share_limit        12     SHARE_LIMIT, words per channel
+reg_share_limit        10     SHARE_LIMIT, rows per channel
 reg_proto_xoff         12     PROTO_THRESH.XOFF, words
 reg_proto_xon          12     PROTO_THRESH.XON, words
 reg_cal_timeout        16     CAL_TIMEOUT, cycles without a good round

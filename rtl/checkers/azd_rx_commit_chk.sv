@@ -7,6 +7,7 @@ module azd_rx_commit_chk #(
     input logic [7:0] rr_seq,
     input logic [3:0] rr_first,
     input logic rr_resume,
+    input logic lm_peer_reset,
     input logic [1:0] rs_room,
     input logic cw_valid,
     input logic [2:0] cw_seg_v,
@@ -57,9 +58,26 @@ module azd_rx_commit_chk #(
   a_pos_zero :
   assert property (@(posedge clk) disable iff (!rst_n) cm_commit_pos == 4'd0);
 
+  // peer reset: one abort with no beat, and the first beat after it continues no burst
+  a_peer_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_peer_reset |=> !lm_peer_reset);
+  a_peer_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_peer_reset |=> cw_abort && !cw_valid);
+
+  logic fresh;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh <= 1'b0;
+    else if (lm_peer_reset) fresh <= 1'b1;
+    else if (cw_valid) fresh <= 1'b0;
+  end
+  a_peer_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh && cw_valid |-> !cw_seg_v[0]);
+  c_peer_open :
+  cover property (@(posedge clk) disable iff (!rst_n) fresh && cw_valid && cw_seg_v[1]);
+
   if (!C2C) begin : g_replay
-    a_no_abort :
-    assert property (@(posedge clk) disable iff (!rst_n) !cw_abort);
+    a_abort_peer_only :
+    assert property (@(posedge clk) disable iff (!rst_n) cw_abort |-> $past(lm_peer_reset));
     a_commit_step :
     assert property (@(posedge clk) disable iff (!rst_n) cm_commit_seq == $past(
         cm_commit_seq
@@ -74,7 +92,7 @@ module azd_rx_commit_chk #(
     logic quiet;
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) quiet <= 1'b0;
-      else if (cm_rollback) quiet <= 1'b1;
+      else if (cm_rollback || lm_peer_reset) quiet <= 1'b1;
       else if (rr_valid && rr_resume) quiet <= 1'b0;
     end
     a_quiet :
@@ -107,6 +125,7 @@ bind azd_rx_commit azd_rx_commit_chk #(
     .rr_seq(rr_seq),
     .rr_first(rr_first),
     .rr_resume(rr_resume),
+    .lm_peer_reset(lm_peer_reset),
     .rs_room(rs_room),
     .cw_valid(cw_valid),
     .cw_seg_v(cw_seg_v),

@@ -9,7 +9,7 @@ module azd_fc (
     reg_proto_xon,
     reg_cal_timeout,
     rs_pool_used,
-    rs_ch_words,
+    rs_ch_rows,
     cpl_req_words,
     msg_rx_words,
     pc_valid,
@@ -34,7 +34,7 @@ module azd_fc (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer POOL_W = AZD_POOL_ROW_W + 1;
-  localparam integer CHW_W = 12;
+  localparam integer CHR_W = AZD_POOL_ROW_W + 1;
   localparam integer PROTO_W = 12;
   localparam integer TMO_W = 16;
   // the doorbell buffer thresholds are fixed, they hold for every unacknowledged limit
@@ -46,12 +46,12 @@ module azd_fc (
   input wire lm_link_up;
   input wire [POOL_W-1:0] reg_pool_xoff;
   input wire [POOL_W-1:0] reg_pool_xon;
-  input wire [CHW_W-1:0] reg_share_limit;
+  input wire [CHR_W-1:0] reg_share_limit;
   input wire [PROTO_W-1:0] reg_proto_xoff;
   input wire [PROTO_W-1:0] reg_proto_xon;
   input wire [TMO_W-1:0] reg_cal_timeout;
   input wire [AZD_SLICES*POOL_W-1:0] rs_pool_used;
-  input wire [AZD_SLICES*AZD_SLICE_CHANNELS*CHW_W-1:0] rs_ch_words;
+  input wire [AZD_SLICES*AZD_SLICE_CHANNELS*CHR_W-1:0] rs_ch_rows;
   input wire [PROTO_W-1:0] cpl_req_words;
   input wire [PROTO_W-1:0] msg_rx_words;
   input wire pc_valid;
@@ -69,6 +69,8 @@ module azd_fc (
   // local buffer states
   reg [AZD_SLICES-1:0] fc_pool_off;
   reg [AZD_PKT_CHANNELS-1:0] fc_share_off;
+  reg [AZD_SLICES-1:0] fc_pool_off_nxt;
+  reg [AZD_PKT_CHANNELS-1:0] fc_share_nxt;
   reg fc_req_off;
   reg fc_msg_off;
   reg [AZD_CAL_ENTRIES-1:0] fc_cal_nxt;
@@ -87,6 +89,18 @@ module azd_fc (
   integer c;
 
   // hysteresis on the pools and protocol buffers, plain share limit per channel
+  always @* begin
+    for (c = 0; c < AZD_SLICES; c = c + 1) begin
+      if (rs_pool_used[c*POOL_W+:POOL_W] >= reg_pool_xoff) fc_pool_off_nxt[c] = 1'b1;
+      else if (rs_pool_used[c*POOL_W+:POOL_W] < reg_pool_xon) fc_pool_off_nxt[c] = 1'b0;
+      else fc_pool_off_nxt[c] = fc_pool_off[c];
+    end
+    for (c = 0; c < AZD_PKT_CHANNELS; c = c + 1) begin
+      fc_share_nxt[c] = rs_ch_rows[((c%AZD_SLICES)*AZD_SLICE_CHANNELS+c/AZD_SLICES)*CHR_W+:CHR_W] >
+          reg_share_limit;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fc_pool_off  <= {AZD_SLICES{1'b0}};
@@ -94,14 +108,8 @@ module azd_fc (
       fc_req_off   <= 1'b0;
       fc_msg_off   <= 1'b0;
     end else begin
-      for (c = 0; c < AZD_SLICES; c = c + 1) begin
-        if (rs_pool_used[c*POOL_W+:POOL_W] >= reg_pool_xoff) fc_pool_off[c] <= 1'b1;
-        else if (rs_pool_used[c*POOL_W+:POOL_W] < reg_pool_xon) fc_pool_off[c] <= 1'b0;
-      end
-      for (c = 0; c < AZD_PKT_CHANNELS; c = c + 1) begin
-        fc_share_off[c] <= rs_ch_words[((c%AZD_SLICES)*AZD_SLICE_CHANNELS+c/AZD_SLICES)*CHW_W+:CHW_W] >
-            reg_share_limit;
-      end
+      fc_pool_off  <= fc_pool_off_nxt;
+      fc_share_off <= fc_share_nxt;
       if (cpl_req_words >= reg_proto_xoff) fc_req_off <= 1'b1;
       else if (cpl_req_words < reg_proto_xon) fc_req_off <= 1'b0;
       if (msg_rx_words >= MSG_XOFF) fc_msg_off <= 1'b1;

@@ -48,6 +48,7 @@ module azd_fc_cal_rx (
   reg [NWORDS*AZD_POS_W-1:0] cr_bpos[0:LEVELS];
   reg [NWORDS-1:0] cr_ok;
   reg [NWORDS*CHUNK_W-1:0] cr_chunk;
+  reg [NWORDS*CAL_W-1:0] cr_cal;
   reg [IDX_W-1:0] cr_idx;
   reg cr_brk;
   reg cr_end_sync;
@@ -128,6 +129,7 @@ module azd_fc_cal_rx (
       end
       cr_chunk[i*CHUNK_W+:CHUNK_W] = cr_idx[CHUNK_W-1:0];
       cr_ok[i] = cr_good[i] && !cr_brk && (cr_idx <= LAST_CHUNK);
+      cr_cal[i*CAL_W+:CAL_W] = pc_data[i*AZD_WORD_W+AZD_CW_CAL_LO+:CAL_W];
     end
     cr_end_sync = !cr_brk && (cr_idx <= LAST_CHUNK);
     cr_end_last = cr_idx[CHUNK_W-1:0];
@@ -147,9 +149,7 @@ module azd_fc_cal_rx (
       end
       cr_ok_q <= cr_ok;
       cr_chunk_q <= cr_chunk;
-      for (i = 0; i < NWORDS; i = i + 1) begin
-        cr_cal_q[i*CAL_W+:CAL_W] <= pc_data[i*AZD_WORD_W+AZD_CW_CAL_LO+:CAL_W];
-      end
+      cr_cal_q <= cr_cal;
     end
   end
 

@@ -92,7 +92,7 @@ module azd_regs (
   localparam [TMO_W-1:0] ACK_TMO_RESET = 16'd1024;
   localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? 10'd194 : 10'd314;
   localparam [POOL_W-1:0] POOL_XON_RESET = IS_D2D ? 10'd128 : 10'd256;
-  localparam [THR_W-1:0] SHARE_RESET = 12'd1024;
+  localparam [POOL_W-1:0] SHARE_RESET = 10'd24;
   localparam [THR_W-1:0] PROTO_XOFF_RESET = IS_D2D ? 12'd3104 : 12'd0;
   localparam [THR_W-1:0] PROTO_XON_RESET = IS_D2D ? 12'd2560 : 12'd0;
   localparam [TMO_W-1:0] CAL_TMO_RESET = IS_D2D ? 16'd64 : 16'd288;
@@ -128,7 +128,7 @@ module azd_regs (
   output reg [TMO_W-1:0] reg_ack_timeout;
   output reg [POOL_W-1:0] reg_pool_xoff;
   output reg [POOL_W-1:0] reg_pool_xon;
-  output reg [THR_W-1:0] reg_share_limit;
+  output reg [POOL_W-1:0] reg_share_limit;
   output reg [THR_W-1:0] reg_proto_xoff;
   output reg [THR_W-1:0] reg_proto_xon;
   output reg [TMO_W-1:0] reg_cal_timeout;
@@ -226,7 +226,7 @@ module azd_regs (
           reg_rd[POOL_XOFF_LO+:POOL_W] = reg_pool_xoff;
           reg_rd[POOL_XON_LO+:POOL_W]  = reg_pool_xon;
         end
-        AZD_REG_SHARE_LIMIT: reg_rd[THR_W-1:0] = reg_share_limit;
+        AZD_REG_SHARE_LIMIT: reg_rd[POOL_W-1:0] = reg_share_limit;
         AZD_REG_PROTO_THRESH: begin
           reg_rd[PROTO_XOFF_LO+:THR_W] = reg_proto_xoff;
           reg_rd[PROTO_XON_LO+:THR_W]  = reg_proto_xon;
@@ -300,7 +300,7 @@ module azd_regs (
             reg_pool_xoff <= pwdata[POOL_XOFF_LO+:POOL_W];
             reg_pool_xon  <= pwdata[POOL_XON_LO+:POOL_W];
           end
-          AZD_REG_SHARE_LIMIT: reg_share_limit <= pwdata[THR_W-1:0];
+          AZD_REG_SHARE_LIMIT: reg_share_limit <= pwdata[POOL_W-1:0];
           AZD_REG_PROTO_THRESH: begin
             reg_proto_xoff <= pwdata[PROTO_XOFF_LO+:THR_W];
             reg_proto_xon  <= pwdata[PROTO_XON_LO+:THR_W];

@@ -25,9 +25,7 @@ module azd_rx_egress (
     eg_dec_a_row,
     eg_dec_b_v,
     eg_dec_b_row,
-    eg_wdec_v,
-    eg_wdec_ch,
-    eg_wdec_n,
+    eg_dec_ch,
     rs_ev_rx_pkt,
     rs_ev_err_pkt
 );
@@ -75,9 +73,7 @@ module azd_rx_egress (
   output wire [ROW_W-1:0] eg_dec_a_row;
   output wire eg_dec_b_v;
   output wire [ROW_W-1:0] eg_dec_b_row;
-  output wire eg_wdec_v;
-  output wire [LCH_W-1:0] eg_wdec_ch;
-  output wire [AZD_POS_W:0] eg_wdec_n;
+  output wire [LCH_W-1:0] eg_dec_ch;
   output reg rs_ev_rx_pkt;
   output reg rs_ev_err_pkt;
 
@@ -154,9 +150,7 @@ module azd_rx_egress (
   assign eg_dec_a_row = eg_row;
   assign eg_dec_b_v = eg_issue & ~eg_null & eg_uses_n & eg_last;
   assign eg_dec_b_row = eg_effn;
-  assign eg_wdec_v = eg_issue & ~eg_null;
-  assign eg_wdec_ch = eg_ch;
-  assign eg_wdec_n = eg_w;
+  assign eg_dec_ch = eg_ch;
 
   // bank reads: banks from the start bank up take the current row, the rest the next
   always @* begin

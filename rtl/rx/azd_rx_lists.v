@@ -183,10 +183,13 @@ module azd_rx_lists (
             - {{(CNT_W - 1) {1'b0}}, (ls_e1_v && !ls_e1_close && (ls_e1_ch == c[LCH_W-1:0]))};
       end
       if (ls_e2_v && !ls_e2_close && (ls_cnt[ls_e2_ch] != 0)) ls_head[ls_e2_ch] <= ls_e2_next;
-      for (k = 0; k < PORTS; k = k + 1) begin
-        if (ap_v[k]) ls_tail[ap_ch[k*LCH_W+:LCH_W]] <= ap_id[k*ID_W+:ID_W];
-        if (ls_set_head[k]) ls_head[ap_ch[k*LCH_W+:LCH_W]] <= ap_id[k*ID_W+:ID_W];
-      end
+      // later ports win, being later in stream order
+      if (ap_v[0]) ls_tail[ap_ch[0*LCH_W+:LCH_W]] <= ap_id[0*ID_W+:ID_W];
+      if (ap_v[1]) ls_tail[ap_ch[1*LCH_W+:LCH_W]] <= ap_id[1*ID_W+:ID_W];
+      if (ap_v[2]) ls_tail[ap_ch[2*LCH_W+:LCH_W]] <= ap_id[2*ID_W+:ID_W];
+      if (ls_set_head[0]) ls_head[ap_ch[0*LCH_W+:LCH_W]] <= ap_id[0*ID_W+:ID_W];
+      if (ls_set_head[1]) ls_head[ap_ch[1*LCH_W+:LCH_W]] <= ap_id[1*ID_W+:ID_W];
+      if (ls_set_head[2]) ls_head[ap_ch[2*LCH_W+:LCH_W]] <= ap_id[2*ID_W+:ID_W];
     end
   end
 
@@ -194,9 +197,9 @@ module azd_rx_lists (
     if (!rst_n) begin
       for (c = 0; c < IDS; c = c + 1) ls_lvt[c] <= 2'd0;
     end else begin
-      for (k = 0; k < PORTS; k = k + 1) begin
-        if (ls_link_we[k]) ls_lvt[ls_pred[k*ID_W+:ID_W]] <= k[1:0];
-      end
+      if (ls_link_we[0]) ls_lvt[ls_pred[0*ID_W+:ID_W]] <= 2'd0;
+      if (ls_link_we[1]) ls_lvt[ls_pred[1*ID_W+:ID_W]] <= 2'd1;
+      if (ls_link_we[2]) ls_lvt[ls_pred[2*ID_W+:ID_W]] <= 2'd2;
     end
   end
 

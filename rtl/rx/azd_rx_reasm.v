@@ -16,7 +16,7 @@ module azd_rx_reasm (
     cw_abort,
     rs_room,
     rs_pool_used,
-    rs_ch_words,
+    rs_ch_rows,
     chan_ready,
     m_axis_tvalid,
     m_axis_tready,
@@ -45,8 +45,8 @@ module azd_rx_reasm (
   localparam integer NW_W = 7;
   localparam integer DESC_W = 17;
   localparam integer SEGN_W = AZD_POS_W + 1;
-  localparam integer HELD_W = 14;
-  localparam integer CHW_W = 12;
+  localparam integer REFS_W = ROW_W + 2;
+  localparam integer CHR_W = ROW_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -65,7 +65,7 @@ module azd_rx_reasm (
   input wire cw_abort;
   output wire rs_room;
   output wire [ROW_W:0] rs_pool_used;
-  output reg [AZD_SLICE_CHANNELS*CHW_W-1:0] rs_ch_words;
+  output reg [AZD_SLICE_CHANNELS*CHR_W-1:0] rs_ch_rows;
   input wire [AZD_SLICE_CHANNELS-1:0] chan_ready;
   output wire m_axis_tvalid;
   input wire m_axis_tready;
@@ -90,6 +90,8 @@ module azd_rx_reasm (
   reg [SEGS*3-1:0] rs_in_bytes;
   reg [SEGS-1:0] rs_in_err;
   reg rs_in_abort;
+  reg [SEGS-1:0] rs_in_sv_nxt;
+  reg [SEGS*LCH_W-1:0] rs_in_lc_nxt;
 
   // open burst and packet state
   reg rs_ob_v;
@@ -121,6 +123,8 @@ module azd_rx_reasm (
   reg [SEGS*LCH_W-1:0] rs_app_lc;
   reg [SEGS*DESC_W-1:0] rs_app_desc;
   reg [SEGS*ID_W-1:0] rs_app_id;
+  reg [SEGS-1:0] rs_ref;
+  reg [SEGS*LCH_W-1:0] rs_ref_lc;
   reg rs_t_ob_v;
   reg [LCH_W-1:0] rs_t_ob_lc;
   reg rs_t_ob_here;
@@ -149,12 +153,11 @@ module azd_rx_reasm (
   reg [SEGS*DESC_W-1:0] rs_ap_desc;
   reg [AZD_SLICE_CHANNELS-1:0] rs_ap_close;
 
-  // words held per channel
-  reg [SEGS-1:0] rs_wi_v;
-  reg rs_wd_v;
-  reg [LCH_W-1:0] rs_wd_lc;
-  reg [SEGN_W-1:0] rs_wd_n;
-  reg [HELD_W-1:0] rs_held[0:AZD_SLICE_CHANNELS-1];
+  // row references per channel
+  reg rs_rd_a_v;
+  reg rs_rd_b_v;
+  reg [LCH_W-1:0] rs_rd_lc;
+  reg [REFS_W-1:0] rs_refs[0:AZD_SLICE_CHANNELS-1];
 
   wire [ROW_W-1:0] rs_pool_row;
   // read by the bound checker only
@@ -175,16 +178,21 @@ module azd_rx_reasm (
   wire [ROW_W-1:0] rs_dec_a_row;
   wire rs_dec_b_v;
   wire [ROW_W-1:0] rs_dec_b_row;
-  wire rs_wdec_v;
-  wire [LCH_W-1:0] rs_wdec_ch;
-  wire [SEGN_W-1:0] rs_wdec_n;
+  wire [LCH_W-1:0] rs_dec_lc;
 
   integer k;
   integer i;
-  integer c;
   genvar g;
 
   // keep only packet channels of this slice
+  always @* begin
+    for (k = 0; k < SEGS; k = k + 1) begin
+      rs_in_sv_nxt[k] = cw_valid && cw_seg_v[k] && !cw_seg_ch[k*AZD_CH_W+AZD_CH_W-1] &&
+          (cw_seg_ch[k*AZD_CH_W] == SLICE[0]);
+      rs_in_lc_nxt[k*LCH_W+:LCH_W] = cw_seg_ch[k*AZD_CH_W+1+:LCH_W];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_in_sv <= {SEGS{1'b0}};
@@ -199,11 +207,8 @@ module azd_rx_reasm (
       rs_in_err <= {SEGS{1'b0}};
       rs_in_abort <= 1'b0;
     end else begin
-      for (k = 0; k < SEGS; k = k + 1) begin
-        rs_in_sv[k] <= cw_valid && cw_seg_v[k] && !cw_seg_ch[k*AZD_CH_W+AZD_CH_W-1] &&
-            (cw_seg_ch[k*AZD_CH_W] == SLICE[0]);
-        rs_in_lc[k*LCH_W+:LCH_W] <= cw_seg_ch[k*AZD_CH_W+1+:LCH_W];
-      end
+      rs_in_sv <= rs_in_sv_nxt;
+      rs_in_lc <= rs_in_lc_nxt;
       rs_in_lo <= cw_seg_lo;
       rs_in_n <= cw_seg_n;
       rs_in_first <= cw_seg_first;
@@ -233,6 +238,8 @@ module azd_rx_reasm (
     rs_app_slot = {(SEGS * SLOT_W) {1'b0}};
     rs_app_lc = {(SEGS * LCH_W) {1'b0}};
     rs_app_desc = {(SEGS * DESC_W) {1'b0}};
+    rs_ref = {SEGS{1'b0}};
+    rs_ref_lc = {(SEGS * LCH_W) {1'b0}};
     rs_t_ob_v = rs_ob_v;
     rs_t_ob_lc = rs_ob_lc;
     rs_t_ob_here = 1'b0;
@@ -282,7 +289,11 @@ module azd_rx_reasm (
         // words of this segment
         if (rs_t_n != {SEGN_W{1'b0}}) begin
           rs_need_row = 1'b1;
-          if (!(rs_merge && (k == 0))) rs_inc = rs_inc + 3'd1;
+          if (!(rs_merge && (k == 0))) begin
+            rs_inc = rs_inc + 3'd1;
+            rs_ref[k] = 1'b1;
+            rs_ref_lc[k*LCH_W+:LCH_W] = rs_t_lc;
+          end
           if (!rs_t_ob_has) begin
             rs_t_ob_has  = 1'b1;
             rs_t_ob_here = 1'b1;
@@ -324,6 +335,8 @@ module azd_rx_reasm (
               if (rs_t_ob_words == {NW_W{1'b0}}) begin
                 rs_need_row = 1'b1;
                 rs_inc = rs_inc + 3'd1;
+                rs_ref[k] = 1'b1;
+                rs_ref_lc[k*LCH_W+:LCH_W] = rs_t_lc;
               end
             end
           end
@@ -354,6 +367,8 @@ module azd_rx_reasm (
           if (rs_t_ob_words == {NW_W{1'b0}}) begin
             rs_need_row = 1'b1;
             rs_inc = rs_inc + 3'd1;
+            rs_ref[rs_t_ob_port] = 1'b1;
+            rs_ref_lc[rs_t_ob_port*LCH_W+:LCH_W] = rs_t_ob_lc;
           end
         end
         rs_t_open[rs_t_ob_lc] = 1'b0;
@@ -514,50 +529,44 @@ module azd_rx_reasm (
       .eg_dec_a_row (rs_dec_a_row),
       .eg_dec_b_v   (rs_dec_b_v),
       .eg_dec_b_row (rs_dec_b_row),
-      .eg_wdec_v    (rs_wdec_v),
-      .eg_wdec_ch   (rs_wdec_ch),
-      .eg_wdec_n    (rs_wdec_n),
+      .eg_dec_ch    (rs_dec_lc),
       .rs_ev_rx_pkt (rs_ev_rx_pkt),
       .rs_ev_err_pkt(rs_ev_err_pkt)
   );
 
-  // words held per channel: arrivals count from the input register, departures a cycle late
+  // row references per channel, counted as the pool counts them
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_wd_v  <= 1'b0;
-      rs_wd_lc <= {LCH_W{1'b0}};
-      rs_wd_n  <= {SEGN_W{1'b0}};
+      rs_rd_a_v <= 1'b0;
+      rs_rd_b_v <= 1'b0;
+      rs_rd_lc  <= {LCH_W{1'b0}};
     end else begin
-      rs_wd_v  <= rs_wdec_v;
-      rs_wd_lc <= rs_wdec_ch;
-      rs_wd_n  <= rs_wdec_n;
+      rs_rd_a_v <= rs_dec_a_v;
+      rs_rd_b_v <= rs_dec_b_v;
+      rs_rd_lc  <= rs_dec_lc;
     end
   end
 
-  always @* begin
-    for (k = 0; k < SEGS; k = k + 1) begin
-      rs_wi_v[k] = rs_in_sv[k] && (rs_in_n[k*SEGN_W+:SEGN_W] != {SEGN_W{1'b0}});
-    end
-    for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) begin
-      rs_ch_words[c*CHW_W+:CHW_W] = (rs_held[c] > {{(HELD_W - CHW_W) {1'b0}}, {CHW_W{1'b1}}}) ?
-          {CHW_W{1'b1}} : rs_held[c][CHW_W-1:0];
+  always @* begin : ch_rows_sat
+    integer ch;
+    for (ch = 0; ch < AZD_SLICE_CHANNELS; ch = ch + 1) begin
+      rs_ch_rows[ch*CHR_W+:CHR_W] = rs_refs[ch][REFS_W-1:CHR_W] != 0 ?
+          {CHR_W{1'b1}} : rs_refs[ch][CHR_W-1:0];
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : ch_refs
+    integer ch;
     if (!rst_n) begin
-      for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) rs_held[c] <= {HELD_W{1'b0}};
+      for (ch = 0; ch < AZD_SLICE_CHANNELS; ch = ch + 1) rs_refs[ch] <= {REFS_W{1'b0}};
     end else begin
-      for (c = 0; c < AZD_SLICE_CHANNELS; c = c + 1) begin
-        rs_held[c] <= rs_held[c]
-            + ((rs_wi_v[0] && (rs_in_lc[0*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_in_n[0*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
-            + ((rs_wi_v[1] && (rs_in_lc[1*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_in_n[1*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
-            + ((rs_wi_v[2] && (rs_in_lc[2*LCH_W+:LCH_W] == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_in_n[2*SEGN_W+:SEGN_W]} : {HELD_W{1'b0}})
-            - ((rs_wd_v && (rs_wd_lc == c[LCH_W-1:0])) ?
-               {{(HELD_W - SEGN_W) {1'b0}}, rs_wd_n} : {HELD_W{1'b0}});
+      for (ch = 0; ch < AZD_SLICE_CHANNELS; ch = ch + 1) begin
+        rs_refs[ch] <= rs_refs[ch]
+            + {{(REFS_W - 1) {1'b0}}, (rs_ref[0] && (rs_ref_lc[0*LCH_W+:LCH_W] == ch[LCH_W-1:0]))}
+            + {{(REFS_W - 1) {1'b0}}, (rs_ref[1] && (rs_ref_lc[1*LCH_W+:LCH_W] == ch[LCH_W-1:0]))}
+            + {{(REFS_W - 1) {1'b0}}, (rs_ref[2] && (rs_ref_lc[2*LCH_W+:LCH_W] == ch[LCH_W-1:0]))}
+            - {{(REFS_W - 1) {1'b0}}, (rs_rd_a_v && (rs_rd_lc == ch[LCH_W-1:0]))}
+            - {{(REFS_W - 1) {1'b0}}, (rs_rd_b_v && (rs_rd_lc == ch[LCH_W-1:0]))};
       end
     end
   end

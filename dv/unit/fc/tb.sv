@@ -13,10 +13,11 @@ module tb;
 
   logic link_up;
   logic [9:0] pool_xoff, pool_xon;
-  logic [11:0] share, proto_xoff, proto_xon;
+  logic [9:0] share;
+  logic [11:0] proto_xoff, proto_xon;
   logic [ 15:0] cal_tmo;
   logic [ 19:0] pool_used;
-  logic [767:0] ch_words;
+  logic [639:0] ch_rows;
   logic [11:0] req_words, msg_words;
   logic pc_valid;
   logic [1023:0] pc_data;
@@ -41,7 +42,7 @@ module tb;
         .reg_proto_xon(proto_xon),
         .reg_cal_timeout(cal_tmo),
         .rs_pool_used(pool_used),
-        .rs_ch_words(ch_words),
+        .rs_ch_rows(ch_rows),
         .cpl_req_words(req_words),
         .msg_rx_words(msg_words),
         .pc_valid(pc_valid),
@@ -83,7 +84,7 @@ module tb;
     for (int b = 0; b < 2; b++) begin
       e = 0;
       for (int c = 0; c < 64; c++)
-      e[c] = !m_pool_off[c%2] && (ch_words[384*(c%2)+12*(c/2)+:12] <= share);
+      e[c] = !m_pool_off[c%2] && (ch_rows[320*(c%2)+10*(c/2)+:10] <= share);
       if (b == 0) begin
         e[64] = !m_req_off;
         e[65] = 1;
@@ -100,12 +101,12 @@ module tb;
       @(negedge clk);
       pool_xoff = $urandom_range(100, 400);
       pool_xon = pool_xoff - $urandom_range(0, 80);
-      share = $urandom_range(0, 4095);
+      share = $urandom_range(0, 1023);
       proto_xoff = $urandom_range(100, 3000);
       proto_xon = proto_xoff - $urandom_range(0, 90);
       for (int s = 0; s < 2; s++) pool_used[10*s+:10] = $urandom_range(0, 512);
       for (int c = 0; c < 64; c++)
-      ch_words[12*c+:12] = ($urandom_range(0, 3) == 0) ? share + $urandom_range(0, 1) : $urandom;
+      ch_rows[10*c+:10] = ($urandom_range(0, 3) == 0) ? share + $urandom_range(0, 1) : $urandom;
       req_words = $urandom_range(0, 3100);
       msg_words = $urandom_range(0, 160);
       repeat (3) @(negedge clk);
@@ -336,12 +337,12 @@ module tb;
     link_up = 1;
     pool_xoff = 184;
     pool_xon = 120;
-    share = 1024;
+    share = 24;
     proto_xoff = 384;
     proto_xon = 256;
     cal_tmo = 64;
     pool_used = 0;
-    ch_words = 0;
+    ch_rows = 0;
     req_words = 0;
     msg_words = 0;
     pc_valid = 0;

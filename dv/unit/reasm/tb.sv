@@ -12,6 +12,7 @@ module tb;
   localparam int EL_DATA = 0;
   localparam int EL_BURST = 1;
   localparam int EL_IDLE = 2;
+  localparam int POOL_XOFF = 194;
 
   typedef struct packed {
     logic [1023:0] data;
@@ -44,7 +45,7 @@ module tb;
   logic cw_abort;
   logic rs_room;
   logic [9:0] rs_pool_used;
-  logic [383:0] rs_ch_words;
+  logic [319:0] rs_ch_rows;
   logic [31:0] chan_ready;
   logic m_tvalid, m_tready, m_tlast, m_tuser;
   logic [1023:0] m_tdata;
@@ -72,7 +73,7 @@ module tb;
       .cw_abort     (cw_abort),
       .rs_room      (rs_room),
       .rs_pool_used (rs_pool_used),
-      .rs_ch_words  (rs_ch_words),
+      .rs_ch_rows   (rs_ch_rows),
       .chan_ready   (chan_ready),
       .m_axis_tvalid(m_tvalid),
       .m_axis_tready(m_tready),
@@ -103,6 +104,7 @@ module tb;
   int nchan = 32;
   int reset_at = -1;
   int share = 0;
+  int fc_loop = 0;
   int eoplost_pm = 0;
   int resets = 0;
 
@@ -170,8 +172,9 @@ module tb;
     end
     for (int c = 0; c < NCH; c++) begin
       if (in_slice(c) && ((c >> 1) >= nchan)) continue;
-      // share limit: a channel holding too much is not scheduled, as its xoff would do
-      if (share > 0 && in_slice(c) && rs_ch_words[12*(c>>1)+:12] > share) continue;
+      // share limit: a channel over its share is not scheduled, as its xoff would do
+      // after the flow-control loop
+      if (share > 0 && in_slice(c) && over_share[c>>1]) continue;
       if (src_left[c] > 0) cands.push_back(c);
     end
     if (cands.size() < 6 && pkts_made < pkts_total) begin
@@ -489,6 +492,68 @@ module tb;
     end
   end
 
+  // chan_ready rule: a burst of channel c starts at cycle t only if chan_ready[c]
+  // was 1 in a cycle p with t - p >= READY_DMIN and at most READY_DMAX cycles in
+  // [p, t-1] that were not stalled (tvalid and not tready). READY_DMAX is 3 + 4
+  // transfers per burst ahead, a burst here taking two transfers plus an abort close.
+  localparam int READY_DMIN = 6;
+  localparam int READY_DMAX = 3 + 4 * 3;
+  localparam int HIST = 4096;
+  logic [LCH-1:0] hist_ready[HIST];
+  bit hist_adv[HIST];
+  bit prev_v = 0, prev_r = 0, prev_last = 1;
+  int prev_dest = -1;
+  int ready_checks = 0;
+  always @(posedge clk) begin
+    int h, t, adv;
+    bit ok;
+    h = int'(cycle % HIST);
+    hist_ready[h] = chan_ready;
+    hist_adv[h] = !(m_tvalid && !m_tready);
+    if (!rst_n) begin
+      prev_v = 0;
+      prev_last = 1;
+      prev_dest = -1;
+    end else begin
+      // a transfer that opens a packet or changes channel opens a burst
+      if (m_tvalid && (!prev_v || prev_r) && (prev_last || m_tdest != prev_dest) && cycle > HIST) begin
+        ok  = 0;
+        adv = 0;
+        for (t = 1; t < HIST; t++) begin
+          adv += hist_adv[(h-t+HIST)%HIST];
+          if (adv > READY_DMAX) break;
+          if (t >= READY_DMIN && hist_ready[(h-t+HIST)%HIST][m_tdest]) begin
+            ok = 1;
+            break;
+          end
+        end
+        ready_checks++;
+        if (!ok)
+          $fatal(
+              1,
+              "TEST FAILED: burst of channel %0d started without chan_ready in its window",
+              m_tdest
+          );
+      end
+      if (m_tvalid && m_tready) begin
+        prev_last = m_tlast;
+        prev_dest = m_tdest;
+      end
+      prev_v = m_tvalid;
+      prev_r = m_tready;
+    end
+  end
+
+  // share state as the source sees it, fc_loop cycles late
+  logic [LCH-1:0] over_hist[$];
+  logic [LCH-1:0] over_share = '0;
+  always @(posedge clk) begin
+    logic [LCH-1:0] over;
+    for (int c = 0; c < LCH; c++) over[c] = rs_ch_rows[10*c+:10] > share;
+    over_hist.push_back(over);
+    if (over_hist.size() > fc_loop) over_share <= over_hist.pop_front();
+  end
+
   task automatic check_xfer();
     int lc = m_tdest;
     int nb = 0;
@@ -538,14 +603,37 @@ module tb;
     end
   endtask
 
-  // stalled channel must not hold the others back
+  // stalled channel must not hold the others back, and alone it must stay below
+  // the pool xoff threshold; every row still held is one it references
   int stall_seen = 0;
   always @(posedge clk) begin
     if (rst_n && stall_ch >= 0 && others_done() && exp_len[stall_ch].size() != 0 && !stall_seen) begin
       stall_seen = 1;
-      $display("stalled channel holds %0d words in %0d rows", rs_ch_words[12*stall_ch+:12],
+      $display("stalled channel references %0d rows, %0d rows held", rs_ch_rows[10*stall_ch+:10],
                rs_pool_used);
+      if (rs_ch_rows[10*stall_ch+:10] < rs_pool_used)
+        $fatal(
+            1,
+            "TEST FAILED: %0d rows held but the stalled channel counts %0d",
+            rs_pool_used,
+            rs_ch_rows[10*stall_ch+:10]
+        );
+      if (share > 0 && rs_pool_used >= POOL_XOFF)
+        $fatal(
+            1,
+            "TEST FAILED: one stalled channel holds %0d rows, pool xoff is %0d",
+            rs_pool_used,
+            POOL_XOFF
+        );
     end
+  end
+
+  // every row held is referenced by some channel
+  always @(posedge clk) begin
+    int refs = 0;
+    for (int c = 0; c < LCH; c++) refs += rs_ch_rows[10*c+:10];
+    if (rst_n && refs < rs_pool_used)
+      $fatal(1, "TEST FAILED: %0d rows held, %0d row references counted", rs_pool_used, refs);
   end
 
   initial begin
@@ -567,6 +655,7 @@ module tb;
     void'($value$plusargs("nchan=%d", nchan));
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("share=%d", share));
+    void'($value$plusargs("fc_loop=%d", fc_loop));
     void'($value$plusargs("eoplost_pm=%d", eoplost_pm));
     void'($urandom(seed));
     for (int c = 0; c < NCH; c++) src_left[c] = 0;
@@ -609,7 +698,7 @@ module tb;
     end
     repeat (20) @(posedge clk);
     if (rs_pool_used != 0) $fatal(1, "TEST FAILED: %0d rows still held", rs_pool_used);
-    if (rs_ch_words != '0) $fatal(1, "TEST FAILED: words still counted per channel");
+    if (rs_ch_rows != '0) $fatal(1, "TEST FAILED: rows still counted per channel");
     for (int c = 0; c < LCH; c++) begin
       if (rx_bytes[c].size() != 0)
         $fatal(1, "TEST FAILED: channel %0d has an unterminated packet", c);
@@ -620,6 +709,7 @@ module tb;
         "beats %0d splits %0d aborts %0d resets %0d packets %0d errored %0d max pool %0d room low %0d cycles %0d",
         beats_sent, splits, aborts, resets, pkts_rx, pkts_rx_err, max_pool, room_low, cycle);
     $display("first burst: commit to egress %0d cycles", lat_seen - lat_sent);
+    $display("burst starts checked against chan_ready %0d", ready_checks);
     $display("TEST PASSED");
     $finish;
   end

@@ -29,7 +29,8 @@ module tb;
   logic [ 7:0] unack [2];
   logic [15:0] retry_tmo[2], ack_tmo[2], cal_tmo[2];
   logic [9:0] pool_xoff[2], pool_xon[2];
-  logic [11:0] share[2], proto_xoff[2], proto_xon[2];
+  logic [9:0] share[2];
+  logic [11:0] proto_xoff[2], proto_xon[2];
   logic [NCH*12-1:0] quantum[2];
 
   for (genvar b = 0; b < 2; b++) begin : g_dut
@@ -146,7 +147,7 @@ module tb;
       12'h018: return 32'h0000_0200;
       12'h01C: return 32'h0000_0400;
       12'h020: return b ? 32'h0100_013A : 32'h0080_00C2;
-      12'h024: return 32'h0000_0400;
+      12'h024: return 32'h0000_0018;
       12'h028: return b ? 32'h0 : 32'h0A00_0C20;
       12'h02C: return b ? 32'h0000_0120 : 32'h0000_0040;
       12'h060: return 32'h0;
@@ -176,7 +177,7 @@ module tb;
         32'hFFFF,
         32'hFFFF,
         32'h3FF03FF,
-        32'hFFF,
+        32'h3FF,
         32'hFFF0FFF,
         32'hFFFF
     };
@@ -224,7 +225,7 @@ module tb;
     if (mf_len[b] !== 14'h400) fail("metaframe length changed while the link is enabled");
     if (bmax[b] !== 6'h28 || bshort[b] !== 6'h0C || bmin[b] !== 6'h10) fail("burst outputs");
     if (pool_xoff[b] !== 10'h123 || pool_xon[b] !== 10'h055) fail("pool threshold outputs");
-    if (share[b] !== 12'hABC || cal_tmo[b] !== 16'h1234) fail("threshold outputs");
+    if (share[b] !== 10'h2BC || cal_tmo[b] !== 16'h1234) fail("threshold outputs");
     wr(b, 12'h018, 32'h0000_0321);
     wr(b, 12'h01C, 32'h0000_0654);
     wr(b, 12'h028, 32'h0222_0333);
@@ -395,7 +396,7 @@ module tb;
     penable = 1;
     @(posedge clk);
     checks++;
-    if (pslverr[0] || prdata[0] !== 32'h0000_0400) fail("first access after reset");
+    if (pslverr[0] || prdata[0] !== 32'h0000_0018) fail("first access after reset");
     @(negedge clk);
     psel = 0;
     penable = 0;
