@@ -2,7 +2,8 @@
 """Draw one-line RTL mutants into dv/mutants.tsv, or run them against their tests.
 
 draw: candidate lines of the named RTL files are shuffled with shuf (fixed random
-source) and the first control line and the first data line of each file are taken.
+source) and the first control line and the first data line of each file are taken,
+or one of them, alternating, when a file's count is 1.
 Each line's fault is the first operator of OPERATORS that applies, rotated by the row
 number so that the operators spread. Rows are only ever appended.
 
@@ -45,7 +46,7 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|\?|state|valid|_en\b|enable|ready|lock|cnt|count|ptr|"
                      r"full|empty|hold|adv|take|err|bad|last|first|sop|eop|_q\b")
-SKIP = re.compile(r"^\s*(//|input|output|inout|wire|reg|integer|localparam|parameter|`|module|"
+SKIP = re.compile(r"^\s*(//|for\s*\(|input|output|inout|wire|reg|integer|localparam|parameter|`|module|"
                   r"endmodule|end\b|begin\b|else\s*$|default|endcase|genvar|generate|endgenerate)")
 
 
@@ -87,14 +88,15 @@ def draw(opts):
     next_id = len(rows) + 1
     new_rows = []
     for spec in opts.files:
-        file, bench, test = spec.split(":")
+        file, bench, test, count = (spec.split(":") + ["2"])[:4]
         path = ROOT / file
         picked = {"control": None, "data": None}
         for number, code in shuffled(candidates(path), opts.seed + next_id):
             kind = "control" if CONTROL.search(code) else "data"
             if picked[kind] is None and (file, str(number)) not in used:
                 picked[kind] = (number, code)
-        for kind in ("control", "data"):
+        kinds = ("control", "data") if count == "2" else (("control",) if next_id % 2 else ("data",))
+        for kind in kinds:
             if picked[kind] is None:
                 continue
             number, code = picked[kind]
@@ -184,7 +186,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     d = sub.add_parser("draw")
     d.add_argument("--seed", type=int, default=2026)
-    d.add_argument("files", nargs="+", help="file:bench:test")
+    d.add_argument("files", nargs="+", help="file:bench:test[:count], count 1 or 2")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--timeout", type=int, default=600)
