@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 RTL_INC := -Irtl/include
 BUILDS := d2d
 
-.PHONY: all ci lint elab test model targets clean
+.PHONY: all ci lint elab test mutants model clean
 
 all: lint elab test
 
@@ -42,8 +42,12 @@ model:
 clean:
 	rm -rf $(BUILD)
 
-# the continuous-integration set, as named in the README
-ci: lint elab test
+# one-line faults of dv/mutants.tsv, each applied to a copy and run against its test
+mutants:
+	@python3 scripts/mutants.py run --jobs $(JOBS)
+
+# the continuous-integration set, as named in the README; test runs last so its summary closes the log
+ci: lint elab mutants test
 
 # synthesis and layout on ASAP7 through the OpenROAD flow ($(FLOW_HOME)), outside the per-landing set
 SYN_TOP ?= azd_d2d_top

@@ -10,6 +10,7 @@ module azd_rx_commit (
     rr_first,
     rr_resume,
     rr_abort,
+    lm_peer_reset,
     rs_room,
     cw_valid,
     cw_data,
@@ -85,6 +86,7 @@ module azd_rx_commit (
   input wire [AZD_POS_W-1:0] rr_first;
   input wire rr_resume;
   input wire rr_abort;
+  input wire lm_peer_reset;
   input wire [AZD_SLICES-1:0] rs_room;
   output reg cw_valid;
   output wire [AZD_BEAT_W-1:0] cw_data;
@@ -133,6 +135,7 @@ module azd_rx_commit (
       .rr_first(rr_first),
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
+      .lm_peer_reset(lm_peer_reset),
       .cs_valid(cs_valid),
       .cs_abort(cs_abort),
       .cs_resume(cs_resume),
@@ -176,7 +179,7 @@ module azd_rx_commit (
   wire cm_guard_hit = cm_head_ready && (|cm_blocked);
   wire cm_guard_roll = (BUILD != AZD_BUILD_C2C) && cm_guard_hit;
   wire cm_take_resume = cs_valid && cs_resume && !cs_abort;
-  wire cm_emit = cm_head_ready && !cm_guard_roll && !cm_take_resume;
+  wire cm_emit = cm_head_ready && !cm_guard_roll && !cm_take_resume && !lm_peer_reset;
 
   // burst state at the start of the beat
   wire cm_accept = cs_valid && !cs_abort && (!cm_waiting || cs_resume);
@@ -265,8 +268,12 @@ module azd_rx_commit (
   wire cm_pend_new = cm_tail_new && !cm_overflow;
   wire cm_fault = cm_accept && (cs_err || cm_overflow || (BUILD != AZD_BUILD_C2C && cm_orphan));
   wire cm_error_roll = (BUILD != AZD_BUILD_C2C) && ((cs_abort && !cm_waiting) || cm_fault);
-  wire cm_roll = cm_error_roll || cm_guard_roll;
-  wire cm_write = cm_accept && !cm_roll;
+
+  // a peer reset ends the epoch: nothing held survives and the commit point has no burst open,
+  // while the commit count runs on for the retry receiver's offset
+  wire cm_peer_roll = (BUILD != AZD_BUILD_C2C) && lm_peer_reset && !cm_waiting;
+  wire cm_roll = cm_error_roll || cm_guard_roll || cm_peer_roll;
+  wire cm_write = cm_accept && !cm_roll && !lm_peer_reset;
   wire cm_resolve = cm_write && cs_closed[0];
   wire cm_discard = cm_write && !cs_closed[0] && cm_fault;
 
@@ -288,7 +295,7 @@ module azd_rx_commit (
   end
 
   // flush on rollback and on a resumed beat, which restarts from the commit point
-  wire cm_flush = cm_roll || cm_take_resume;
+  wire cm_flush = cm_roll || cm_take_resume || lm_peer_reset;
   wire [PTR_W-1:0] cm_head_next = cm_head + {{PTR_W - 1{1'b0}}, cm_emit};
   wire [PTR_W-1:0] cm_wr_addr = cm_flush ? cm_head_next : cm_tail;
   wire [PTR_W:0] cm_count_up = cm_count + 1'b1;
@@ -311,7 +318,7 @@ module azd_rx_commit (
       cm_guard <= 1'b0;
     end else begin
       cm_rollback <= cm_roll;
-      cm_guard <= cm_guard_roll && !cm_error_roll;
+      cm_guard <= cm_guard_roll && !cm_error_roll && !lm_peer_reset;
       if (cm_emit) begin
         cm_commit_seq <= cm_head_entry[ENT_SEQ+:AZD_SEQ_W] + 1'b1;
         cm_done_state <= cm_head_entry[ENT_STATE+:BST_W];
@@ -320,6 +327,10 @@ module azd_rx_commit (
       else if (cm_write && cs_resume) cm_waiting <= 1'b0;
 
       if (cm_write) cm_spec_state <= cm_new_entry[ENT_STATE+:BST_W];
+      if (lm_peer_reset) begin
+        cm_done_state <= {BST_W{1'b0}};
+        cm_spec_state <= {BST_W{1'b0}};
+      end
 
       // pending flags: the held beats after the last closing word
       if (cm_flush) begin
@@ -410,7 +421,7 @@ module azd_rx_commit (
     end else begin
       cw_valid <= cm_emit;
       for (k = 0; k < SLOTS; k = k + 1) cw_seg_v[k] <= cm_emit && cm_out_segs[k*SEG_W+SEG_V];
-      cw_abort <= cm_emit && cm_out_abort;
+      cw_abort <= (cm_emit && cm_out_abort) || lm_peer_reset;
     end
   end
 

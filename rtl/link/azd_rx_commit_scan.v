@@ -10,6 +10,7 @@ module azd_rx_commit_scan (
     rr_first,
     rr_resume,
     rr_abort,
+    lm_peer_reset,
     cs_valid,
     cs_abort,
     cs_resume,
@@ -46,6 +47,7 @@ module azd_rx_commit_scan (
   input wire [AZD_POS_W-1:0] rr_first;
   input wire rr_resume;
   input wire rr_abort;
+  input wire lm_peer_reset;
   output reg cs_valid;
   output reg cs_abort;
   output reg cs_resume;
@@ -151,13 +153,14 @@ module azd_rx_commit_scan (
   reg [WORDS-1:0] cs_after1_s1;
   reg [WORDS-1:0] cs_after2_s1;
 
-  // a beat of link words only is left out, it neither commits nor carries data
+  // a beat of link words only is left out, it neither commits nor carries data, and beats
+  // still in flight at a peer reset belong to the old epoch
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cs_valid_s1 <= 1'b0;
       cs_abort_s1 <= 1'b0;
     end else begin
-      cs_valid_s1 <= rr_valid & ~cs_all_link;
+      cs_valid_s1 <= rr_valid & ~cs_all_link & ~lm_peer_reset;
       cs_abort_s1 <= rr_abort;
     end
   end
@@ -214,7 +217,7 @@ module azd_rx_commit_scan (
       cs_valid <= 1'b0;
       cs_abort <= 1'b0;
     end else begin
-      cs_valid <= cs_valid_s1;
+      cs_valid <= cs_valid_s1 & ~lm_peer_reset;
       cs_abort <= cs_abort_s1;
     end
   end

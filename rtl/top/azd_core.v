@@ -868,6 +868,7 @@ module azd_core (
       .rr_first(rr_first),
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
+      .lm_peer_reset(lm_peer_reset),
       .rs_room(rs_room),
       .cw_valid(cw_valid),
       .cw_data(cw_data),

@@ -29,6 +29,9 @@ module parse_env #(
   int link_rate = 60;  // per 1000 beats a link beat is inserted
   int small_mix = 0;  // 64, 8, 8 byte packet pattern
   int adv_rate = 85;
+  int peer_at = 0;  // numbered beats before the far side is reset, 0 for never
+  int peer_delay = 20;  // cycles from the link drop to lm_peer_reset
+  int peer_flight = 0;  // drop the link as numbered beats reach the commit stage again
 
   function automatic void fail(string why);
     $display("TEST FAILED: %s %s", C2C ? "c2c" : "d2d", why);
@@ -73,6 +76,7 @@ module parse_env #(
   logic [7:0] rr_seq;
   logic [3:0] rr_first;
   logic rr_resume, rr_abort;
+  logic lm_peer_reset;
   logic [1:0] rs_room;
   logic cw_valid;
   logic [BEAT_W-1:0] cw_data;
@@ -143,6 +147,7 @@ module parse_env #(
       .rr_first(rr_first),
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
+      .lm_peer_reset(lm_peer_reset),
       .rs_room(rs_room),
       .cw_valid(cw_valid),
       .cw_data(cw_data),
@@ -181,6 +186,7 @@ module parse_env #(
     logic [WORDS-1:0] ctrl;
     bit link;
     int abs;  // numbered beats from 0, -1 for link beats
+    int epoch;
   } txbeat_t;
 
   burst_t expect_bursts[CHANNELS][$];
@@ -201,6 +207,7 @@ module parse_env #(
 
   txbeat_t history[$];  // numbered beats by abs
   int next_abs = 0;
+  int epoch = 0;  // far-side resets so far
   int bursts_sent = 0, packets_sent = 0;
 
   function automatic logic [63:0] cw_word(logic [2:0] kind, logic [3:0] eopf, int channel);
@@ -322,8 +329,9 @@ module parse_env #(
       t.data[64*i+:64] = word_q.pop_front();
       t.ctrl[i] = ctrl_q.pop_front();
     end
-    t.link = 0;
-    t.abs  = next_abs++;
+    t.link  = 0;
+    t.abs   = next_abs++;
+    t.epoch = epoch;
     return t;
   endfunction
 
@@ -338,9 +346,10 @@ module parse_env #(
       w[31:24] = id;
       t.data[64*i+:64] = w;
     end
-    t.ctrl = '1;
-    t.link = 1;
-    t.abs  = -1;
+    t.ctrl  = '1;
+    t.link  = 1;
+    t.abs   = -1;
+    t.epoch = epoch;
     return t;
   endfunction
 
@@ -350,6 +359,7 @@ module parse_env #(
     logic [WORDS-1:0] ctrl;
     bit link;
     int abs;
+    int epoch;
   } wire_beat_t;
 
   wire_beat_t stamp_expect[$];
@@ -361,10 +371,11 @@ module parse_env #(
   function automatic wire_beat_t stamp_model(txbeat_t t, logic [79:0] cal, logic [7:0] ack,
                                              logic [7:0] seq, bit link_up);
     wire_beat_t s;
-    s.data = t.data;
-    s.ctrl = t.ctrl;
-    s.link = t.link;
-    s.abs  = t.abs;
+    s.data  = t.data;
+    s.ctrl  = t.ctrl;
+    s.link  = t.link;
+    s.abs   = t.abs;
+    s.epoch = t.epoch;
     if (!link_up) tx_acc = INIT;
     for (int i = 0; i < WORDS; i++) begin
       logic [63:0] w = t.data[64*i+:64];
@@ -409,9 +420,13 @@ module parse_env #(
   int link_up_count = 0;
   bit stop_new = 0;
   int replays = 0;
+  // peer reset: 5 numbered beats paused until the commit stage settles, 6 beats sent again
+  // until the first reaches the parser output, 1 link down, 2 pulse given, 3 new epoch known,
+  // 4 link released
+  int peer_phase = 0;
 
   function automatic txbeat_t choose_beat();
-    if (link_up_count < 12) return link_beat(L_IDLE, 8'h00);
+    if (link_up_count < 12 || peer_phase == 5) return link_beat(L_IDLE, 8'h00);
     if (replay_start_due) begin
       replay_start_due = 0;
       replay_from = commit_abs;
@@ -447,6 +462,7 @@ module parse_env #(
     bit ev_crc, ev_framing, ev_unknown;
     bit tx_link;
     int abs;
+    int epoch;
   } pc_beat_t;
 
   pc_beat_t pc_expect[$];
@@ -614,9 +630,11 @@ module parse_env #(
   bit rx_pkt_open[CHANNELS];
   int bursts_got = 0, packets_got = 0, packets_flagged = 0, packets_lost = 0;
   int three_seg_beats = 0, zero_len_segs = 0, aborts = 0, rollbacks = 0, guards = 0;
+  int peer_aborts = 0, partial_closed = 0, bursts_cut = 0, new_packets = 0;
 
   function automatic void deliver_packet(int ch, packet_t p);
     packets_got++;
+    if (peer_aborts > 0) new_packets++;
     if (!C2C || (err_rate == 0 && guard_rate == 0)) begin
       packet_t want;
       if (expect_packets[ch].size() == 0) fail($sformatf("ch %0d: packet nobody sent", ch));
@@ -661,6 +679,33 @@ module parse_env #(
       end
       got_open[ch] = 0;
       got_burst[ch].words.delete();
+    end
+  endfunction
+
+  // a peer reset loses every uncommitted burst, and a packet cut short must be a prefix of the one
+  // sent (its last word whole, as the byte count never arrived)
+  function automatic void close_old_epoch();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (got_open[ch]) bursts_cut++;
+      if (rx_pkt_open[ch]) begin
+        packet_t want = (expect_packets[ch].size() != 0) ? expect_packets[ch][0] : building[ch];
+        int n = rx_pkt[ch].bytes.size();
+        if (n > (want.bytes.size() + 7) / 8 * 8)
+          fail(
+              $sformatf(
+              "ch %0d: %0d bytes of a packet of %0d cut by the peer reset", ch, n, want.bytes.size()
+              ));
+        for (int i = 0; i < n && i < want.bytes.size(); i++)
+        if (rx_pkt[ch].bytes[i] != want.bytes[i])
+          fail($sformatf("ch %0d: packet cut by the peer reset differs at byte %0d", ch, i));
+        partial_closed++;
+      end
+      rx_pkt_open[ch] = 0;
+      rx_pkt[ch].bytes.delete();
+      got_open[ch] = 0;
+      got_burst[ch].words.delete();
+      expect_bursts[ch].delete();
+      expect_packets[ch].delete();
     end
   endfunction
 
@@ -763,6 +808,45 @@ module parse_env #(
   int resume_abs = 0;
   int dsk_count = 0;
   pc_beat_t fwd;
+  bit link_up_next;
+  bit link_was_up = 0;
+
+  int peer_wait = 0;
+  bit peer_seen = 0;
+  bit peer_waiting = 0;
+  bit peer_resumed = 0;
+  logic [7:0] peer_seq;
+  logic [7:0] peer_offset = 8'd0;
+  int epoch_base = 0;
+
+  function automatic bit partly_committed();
+    for (int ch = 0; ch < CHANNELS; ch++) if (got_open[ch] && rx_pkt_open[ch]) return 1;
+    return 0;
+  endfunction
+
+  // the far side comes back with nothing in flight and its numbering at the commit point
+  function automatic void restart_far_side();
+    epoch++;
+    word_q.delete();
+    ctrl_q.delete();
+    since_burst_cw = 100;
+    pending_eopf   = 4'b0000;
+    special_left   = 0;
+    special_len.delete();
+    tx_burst_open = 0;
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      pkt_left[ch]  = 0;
+      pkt_err[ch]   = 0;
+      pkt_fresh[ch] = 0;
+      pkt_bytes[ch].delete();
+      building[ch].bytes.delete();
+      building[ch].err = 0;
+    end
+    while (history.size() > epoch_base) void'(history.pop_back());
+    next_abs = epoch_base;
+    replay_start_due = 0;
+    replay_from = -1;
+  endfunction
 
   initial begin
     void'($value$plusargs("beats=%d", n_beats));
@@ -771,12 +855,16 @@ module parse_env #(
     void'($value$plusargs("aborts=%d", abort_rate));
     void'($value$plusargs("small=%d", small_mix));
     void'($value$plusargs("links=%d", link_rate));
+    void'($value$plusargs("peer=%d", peer_at));
+    void'($value$plusargs("peer_delay=%d", peer_delay));
+    void'($value$plusargs("peer_flight=%d", peer_flight));
     for (int i = 0; i < STAMP_FILL; i++) begin
       wire_beat_t z;
-      z.data = '0;
-      z.ctrl = '0;
-      z.link = 0;
-      z.abs  = -2;
+      z.data  = '0;
+      z.ctrl  = '0;
+      z.link  = 0;
+      z.abs   = -2;
+      z.epoch = -1;
       stamp_expect.push_back(z);
     end
     map_tx_adv = 0;
@@ -800,6 +888,7 @@ module parse_env #(
     rr_first = 0;
     rr_resume = 0;
     rr_abort = 0;
+    lm_peer_reset = 0;
     rs_room = 2'b11;
   end
 
@@ -816,6 +905,39 @@ module parse_env #(
         if (tx_cur.link && link_up_count < 12) link_up_count++;
         tx_have = 0;
       end
+
+      // far side reset: the link drops, lm_peer_reset pulses while it is down, then a new bring-up
+      lm_peer_reset <= 1'b0;
+      case (peer_phase)
+        0:
+        if (peer_at > 0 && next_abs >= peer_at && link_up_count >= 12 && !forward_wait) begin
+          peer_phase = 5;
+          peer_wait  = 40;
+        end
+        // go ahead only with a burst open at the commit point, else try again later
+        5:
+        if (--peer_wait <= 0) begin
+          if (partly_committed()) begin
+            peer_phase = (peer_flight != 0) ? 6 : 1;
+            peer_wait  = peer_delay;
+          end else begin
+            peer_phase = 0;
+            peer_at = next_abs + $urandom_range(5, 40);
+          end
+        end
+        1:
+        if (--peer_wait <= 0) begin
+          lm_peer_reset <= 1'b1;
+          peer_phase = 2;
+        end
+        3: if (--peer_wait <= 0) peer_phase = 4;
+        6:
+        if (pc_valid && pc_expect.size() != 0 && pc_expect[0].abs >= 0 && !pc_expect[0].tx_link)
+          peer_phase = 1;
+        default: ;
+      endcase
+      if (peer_phase inside {[1 : 3]}) link_up_count = 0;
+      link_up_next = (link_up_count >= 12);
 
       // a new stamped beat leaves the stamp one cycle after each advance
       if (prev_adv) begin
@@ -838,17 +960,19 @@ module parse_env #(
             );
           fail($sformatf("stamp output differs from the model (beat abs %0d)", want.abs));
         end
+        // the parser sees the link state of the cycle in which the beat is on its input
         p = rx_model(
           d,
           c,
           b,
-          lm_link_up,
+          link_up_next,
           (want.abs != -2) && ($urandom_range(
               0, 999
           ) < err_rate),
           want.abs,
           want.link
         );
+        p.epoch = want.epoch;
         pc_expect.push_back(p);
         dsk_valid <= 1'b1;
         dsk_data  <= d;
@@ -897,6 +1021,9 @@ module parse_env #(
       rr_valid  <= 1'b0;
       rr_resume <= 1'b0;
       rr_abort  <= 1'b0;
+      // the retry receiver aborts when the link drops while it is forwarding
+      if (!C2C && link_was_up && !lm_link_up && !forward_wait) rr_abort <= 1'b1;
+      link_was_up = lm_link_up;
       if ($test$plusargs("debug")) begin
         if (cm_rollback) $display("%0d: rollback to %0d guard %0d", cycle, cm_commit_seq, cm_guard);
         if (rr_valid)
@@ -924,10 +1051,10 @@ module parse_env #(
         forward_wait = 1;
         resume_abs   = commit_abs_of(cm_commit_seq);
         if (cm_commit_pos != 0) fail("resume point inside a beat");
-        replay_start_due = 1;
+        replay_start_due = (peer_phase == 0) || (peer_phase == 4);
         replays++;
       end
-      if (pc_valid && !fwd.tx_link && fwd.abs >= 0) begin
+      if (pc_valid && !fwd.tx_link && fwd.abs >= 0 && fwd.epoch == epoch && lm_link_up) begin
         bit take;
         bit resume;
         take   = 0;
@@ -938,6 +1065,7 @@ module parse_env #(
             take = 1;
             resume = 1;
             forward_wait = 0;
+            if (peer_waiting) peer_resumed = 1;
           end
         end else if (fwd.abs == forward_next) take = 1;
         if (take) begin
@@ -947,7 +1075,8 @@ module parse_env #(
           rr_ctrl <= pc_ctrl;
           rr_good <= pc_good;
           rr_bad <= pc_bad;
-          rr_seq <= fwd.abs[7:0];
+          // link numbering restarts with each epoch, the commit count runs on
+          rr_seq <= 8'(fwd.abs - epoch_base) + peer_offset;
           rr_first <= 4'd0;
           rr_resume <= resume;
           if (!C2C && !resume && $urandom_range(0, 999) < abort_rate) rr_abort <= 1'b1;
@@ -956,13 +1085,43 @@ module parse_env #(
 
       // commit bus
       if (cw_valid) begin
+        if (peer_waiting) begin
+          if (!C2C && !peer_resumed) fail("beat emitted after the peer reset before the resume");
+          if (!C2C && cm_commit_seq != peer_offset + 8'd1)
+            fail("first beat of the new epoch is not at the commit point");
+          peer_waiting = 0;
+        end
         if ($countones(cw_seg_v) == 3) three_seg_beats++;
         for (int k = 0; k < 3; k++) if (cw_seg_v[k]) take_segment(k);
-        if (cw_abort) begin
-          if (!C2C) fail("abort in the replay build");
-          aborts++;
-          close_all_packets();
-        end
+      end else if (peer_waiting && !C2C && cm_commit_seq != peer_offset)
+        fail("commit sequence moved after the peer reset");
+      if (cw_abort && !peer_seen) begin
+        if (!C2C) fail("abort in the replay build without a peer reset");
+        if (!cw_valid) fail("abort with neither a beat nor a peer reset");
+        aborts++;
+        close_all_packets();
+      end
+
+      // the cycle after lm_peer_reset: one abort, the commit count kept, the old epoch gone
+      if (peer_seen) begin
+        peer_seen = 0;
+        if (!cw_abort) fail("no abort after the peer reset");
+        if (cw_valid) fail("beat emitted with the peer-reset abort");
+        if (cm_commit_seq != peer_seq) fail("commit sequence moved at the peer reset");
+        peer_aborts++;
+        close_old_epoch();
+        peer_offset = cm_commit_seq;
+        epoch_base  = C2C ? next_abs : commit_abs_of(cm_commit_seq);
+        restart_far_side();
+        forward_wait = !C2C;
+        resume_abs = epoch_base;
+        peer_waiting = 1;
+        peer_phase = 3;
+        peer_wait = 8;
+      end
+      if (lm_peer_reset) begin
+        peer_seen = 1;
+        peer_seq  = cm_commit_seq;
       end
       if (!C2C) commit_abs = commit_abs_of(cm_commit_seq);
 
@@ -978,7 +1137,7 @@ module parse_env #(
       rt_beat_seq  <= tx_cur.abs[7:0];
       if ($urandom_range(0, 20) == 0) fc_tx_cal <= {$urandom, $urandom, $urandom};
       rr_ack_seq <= $urandom_range(0, 255);
-      lm_link_up <= (link_up_count >= 12);
+      lm_link_up <= link_up_next;
       for (int s = 0; s < 2; s++) rs_room[s] <= !($urandom_range(0, 999) < guard_rate);
       if (next_abs >= n_beats) stop_new = 1;
     end
@@ -1021,6 +1180,14 @@ module parse_env #(
     end
     if (guard_rate > 0 && !C2C && guards == 0) fail("no guard rollback");
     if (small_mix != 0 && three_seg_beats == 0) fail("no beat with three segments");
+    if (peer_at > 0) begin
+      if (peer_aborts != 1) fail($sformatf("%0d peer-reset aborts, one expected", peer_aborts));
+      if (partial_closed == 0) fail("no packet was partly committed at the peer reset");
+      if (bursts_cut == 0) fail("no burst was open at the commit point at the peer reset");
+      if (new_packets == 0) fail("no packet delivered after the peer reset");
+      $display("%s: peer reset closed %0d partial packets, %0d open bursts; %0d packets after it",
+               C2C ? "c2c" : "d2d", partial_closed, bursts_cut, new_packets);
+    end
     $display(
         "%s: %0d beats, %0d bursts, %0d packets sent; %0d bursts %0d packets delivered, %0d flagged, %0d lost",
         C2C ? "c2c" : "d2d", next_abs, bursts_sent, packets_sent, bursts_got, packets_got,
