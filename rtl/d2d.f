@@ -19,6 +19,7 @@ rtl/align/azd_link_mgr.v
 rtl/tx/azd_tx_queue.v
 rtl/tx/azd_tx_sched_engine.v
 rtl/tx/azd_tx_sched.v
+rtl/tx/azd_burst_pack_fifo.v
 rtl/tx/azd_burst_pack.v
 rtl/retry/azd_retry_tx.v
 rtl/retry/azd_retry_rx.v
