@@ -32,11 +32,7 @@ module azd_burst_pack (
 
   localparam integer ENGINES = 2;
   localparam integer NW_W = 5;
-  localparam integer FIFO_DEPTH = 8;
-  localparam integer FIFO_PTR_W = 3;
   localparam integer FIFO_CNT_W = 4;
-  localparam integer BANK_DEPTH = FIFO_DEPTH / 2;
-  localparam integer BANK_ADDR_W = 2;
   localparam integer BUF_WORDS = 3 * AZD_BEAT_WORDS;
   localparam integer BUF_LAST = BUF_WORDS - 1;
   localparam integer POS_W = 6;
@@ -128,7 +124,7 @@ module azd_burst_pack (
     end
   end
 
-  // chunk fifos, one per engine; data in two banks so that two neighbours read together
+  // chunk fifos, one per engine
   wire [FIFO_CNT_W-1:0] pk_cnt[0:ENGINES-1];
   wire [FIFO_CNT_W-1:0] pk_cb[0:ENGINES-1];
   wire [META_W-1:0] pk_head[0:ENGINES-1];
@@ -139,14 +135,6 @@ module azd_burst_pack (
 
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_fifo
-      reg [META_W-1:0] meta_q[0:FIFO_DEPTH-1];
-      reg [FIFO_PTR_W-1:0] wp_q;
-      reg [FIFO_PTR_W-1:0] rp_q;
-      reg [FIFO_CNT_W-1:0] cnt_q;
-      reg [FIFO_CNT_W-1:0] cb_q;
-      reg par_q;
-      wire [FIFO_PTR_W-1:0] rp1 = rp_q + 1'b1;
-      wire wr = sch_ck_valid[ge];
       wire [META_W-1:0] wr_meta = {
         sch_ck_chan[ge*AZD_CH_W+:AZD_CH_W],
         sch_ck_eopb[ge*3+:3],
@@ -156,56 +144,22 @@ module azd_burst_pack (
         sch_ck_start[ge*AZD_POS_W+:AZD_POS_W],
         sch_ck_words[ge*NW_W+:NW_W]
       };
-      wire [1:0] pop = pk_pop[ge];
-      wire [1:0] pop_lasts = {1'b0, pop[0] | pop[1] ? meta_q[rp_q][M_LAST] : 1'b0} +
-          {1'b0, pop[1] ? meta_q[rp1][M_LAST] : 1'b0};
-      wire [AZD_BEAT_W-1:0] bank_data[0:1];
-      genvar gk;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wp_q  <= {FIFO_PTR_W{1'b0}};
-          rp_q  <= {FIFO_PTR_W{1'b0}};
-          cnt_q <= {FIFO_CNT_W{1'b0}};
-          cb_q  <= {FIFO_CNT_W{1'b0}};
-          par_q <= 1'b0;
-          for (i = 0; i < FIFO_DEPTH; i = i + 1) meta_q[i] <= {META_W{1'b0}};
-        end else begin
-          if (wr) begin
-            meta_q[wp_q] <= wr_meta;
-            wp_q <= wp_q + 1'b1;
-          end
-          rp_q <= rp_q + {1'b0, pop};
-          cnt_q <= cnt_q + {{(FIFO_CNT_W - 1) {1'b0}}, wr} - {{(FIFO_CNT_W - 2) {1'b0}}, pop};
-          cb_q <= cb_q + {{(FIFO_CNT_W - 1) {1'b0}}, wr & sch_ck_last[ge]} -
-              {{(FIFO_CNT_W - 2) {1'b0}}, pop_lasts};
-          par_q <= rp_q[0];
-        end
-      end
-
-      for (gk = 0; gk < 2; gk = gk + 1) begin : g_bank
-        wire [FIFO_PTR_W-2:0] rd_addr = (rp_q[0] == gk) ? rp_q[FIFO_PTR_W-1:1] : rp1[FIFO_PTR_W-1:1];
-        azd_ram_1r1w #(
-            .DEPTH (BANK_DEPTH),
-            .WIDTH (AZD_BEAT_W),
-            .ADDR_W(BANK_ADDR_W)
-        ) u_bank (
-            .clk    (clk),
-            .wr_en  (wr && (wp_q[0] == gk)),
-            .wr_addr(wp_q[FIFO_PTR_W-1:1]),
-            .wr_data(sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
-            .rd_en  (1'b1),
-            .rd_addr(rd_addr),
-            .rd_data(bank_data[gk])
-        );
-      end
-
-      assign pk_cnt[ge] = cnt_q;
-      assign pk_cb[ge] = cb_q;
-      assign pk_head[ge] = meta_q[rp_q];
-      assign pk_sec[ge] = meta_q[rp1];
-      assign pk_first_data[ge] = par_q ? bank_data[1] : bank_data[0];
-      assign pk_sec_data[ge] = par_q ? bank_data[0] : bank_data[1];
+      azd_burst_pack_fifo u_fifo (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .pk_wr        (sch_ck_valid[ge]),
+          .pk_wr_data   (sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
+          .pk_wr_meta   (wr_meta),
+          .pk_wr_last   (sch_ck_last[ge]),
+          .pk_pop       (pk_pop[ge]),
+          .pk_cnt       (pk_cnt[ge]),
+          .pk_cb        (pk_cb[ge]),
+          .pk_head      (pk_head[ge]),
+          .pk_sec       (pk_sec[ge]),
+          .pk_first_data(pk_first_data[ge]),
+          .pk_sec_data  (pk_sec_data[ge])
+      );
     end
   endgenerate
 
@@ -254,7 +208,9 @@ module azd_burst_pack (
   // the emission in flight
   wire pk_fill_lt = pk_fill_q < BEAT_P;
   wire [POS_W-1:0] pk_f0 = !pk_emit_q ? pk_fill_q : (pk_fill_lt ? {POS_W{1'b0}} : pk_fill_q - BEAT_P);
-  wire [POS_W-1:0] pk_g0 = (pk_emit_q && pk_fill_lt) ? sat_add(pk_gap_q, BEAT_P - pk_fill_q) : pk_gap_q;
+  wire [POS_W-1:0] pk_g0 = (pk_emit_q && pk_fill_lt) ? sat_add(
+      pk_gap_q, BEAT_P - pk_fill_q
+  ) : pk_gap_q;
   wire pk_p0 = pk_pend_q && !(pk_emit_q && pk_fill_lt);
   wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_adv} + {1'b0, pk_emit_q};
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
@@ -316,13 +272,13 @@ module azd_burst_pack (
 
   always @* begin
     // slot a: continue the open burst, else start one, else pad toward BurstShort
-    a_src = SRC_NONE;
-    a_cont = 1'b0;
+    a_src   = SRC_NONE;
+    a_cont  = 1'b0;
     a_start = 1'b0;
-    a_pad = 1'b0;
-    a_msg = 1'b0;
-    a_padw = (pk_g0 < pk_bs_q) ? pk_bs_q - pk_g0 : {POS_W{1'b0}};
-    msg_ok = pk_msg_v_q && pk_msg_xon_q && (!pk_msg_blk_q || !(|pk_avail_a));
+    a_pad   = 1'b0;
+    a_msg   = 1'b0;
+    a_padw  = (pk_g0 < pk_bs_q) ? pk_bs_q - pk_g0 : {POS_W{1'b0}};
+    msg_ok  = pk_msg_v_q && pk_msg_xon_q && (!pk_msg_blk_q || !(|pk_avail_a));
     if (pk_open_q) a_src = {1'b0, pk_open_e_q};
     else if (msg_ok) a_src = SRC_MSG;
     else if (pk_avail_a[pk_turn_q]) a_src = {1'b0, pk_turn_q};
@@ -590,20 +546,37 @@ module azd_burst_pack (
   reg [AZD_BEAT_W-1:0] pk_new_data;
   reg [AZD_BEAT_WORDS-1:0] pk_new_ctrl;
   reg pk_new_empty;
-  reg [NW_W-1:0] pk_new_cnt0;
-  reg [NW_W-1:0] pk_new_cnt1;
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_new_tag;
   always @* begin
     pk_new_empty = 1'b1;
-    pk_new_cnt0  = {NW_W{1'b0}};
-    pk_new_cnt1  = {NW_W{1'b0}};
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
       pk_new_data[i*AZD_WORD_W+:AZD_WORD_W] = pw[i];
       pk_new_ctrl[i] = pc[i];
+      pk_new_tag[i*TAG_W+:TAG_W] = pt[i];
       if (!pc[i] || (pw[i] != IDLE_WORD)) pk_new_empty = 1'b0;
-      pk_new_cnt0 = pk_new_cnt0 + {{(NW_W - 1) {1'b0}}, pt[i] == 2'd1};
-      pk_new_cnt1 = pk_new_cnt1 + {{(NW_W - 1) {1'b0}}, pt[i] == 2'd2};
     end
   end
+
+  // words of one engine in a beat, summed as a tree
+  function [NW_W-1:0] tag_count;
+    input [AZD_BEAT_WORDS*TAG_W-1:0] tags;
+    input [TAG_W-1:0] tag;
+    reg [AZD_BEAT_WORDS*NW_W-1:0] sum;
+    integer lvl;
+    integer k;
+    integer n;
+    begin
+      for (k = 0; k < AZD_BEAT_WORDS; k = k + 1)
+      sum[k*NW_W+:NW_W] = {{(NW_W - 1) {1'b0}}, tags[k*TAG_W+:TAG_W] == tag};
+      n = AZD_BEAT_WORDS;
+      for (lvl = 0; lvl < 4; lvl = lvl + 1) begin
+        n = n >> 1;
+        for (k = 0; k < n; k = k + 1)
+        sum[k*NW_W+:NW_W] = sum[2*k*NW_W+:NW_W] + sum[(2*k+1)*NW_W+:NW_W];
+      end
+      tag_count = sum[NW_W-1:0];
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -635,8 +608,7 @@ module azd_burst_pack (
   reg [AZD_BEAT_W-1:0] pk_o_data_q[0:1];
   reg [AZD_BEAT_WORDS-1:0] pk_o_ctrl_q[0:1];
   reg [1:0] pk_o_empty_q;
-  reg [NW_W-1:0] pk_o_cnt0_q[0:1];
-  reg [NW_W-1:0] pk_o_cnt1_q[0:1];
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_o_tag_q[0:1];
 
   wire pk_o_to0 = (pk_out_cnt_q == 2'd1) ? pk_adv : 1'b0;
   wire pk_o_to1 = (pk_out_cnt_q == 2'd1) ? !pk_adv : pk_adv;
@@ -646,34 +618,34 @@ module azd_burst_pack (
       for (i = 0; i < 2; i = i + 1) begin
         pk_o_data_q[i] <= {AZD_BEAT_WORDS{IDLE_WORD}};
         pk_o_ctrl_q[i] <= {AZD_BEAT_WORDS{1'b1}};
-        pk_o_cnt0_q[i] <= {NW_W{1'b0}};
-        pk_o_cnt1_q[i] <= {NW_W{1'b0}};
+        pk_o_tag_q[i]  <= {AZD_BEAT_WORDS * TAG_W{1'b0}};
       end
       pk_o_empty_q  <= 2'b11;
       pk_done_words <= {ENGINES * NW_W{1'b0}};
     end else begin
       if (pk_adv && (pk_out_cnt_q == 2'd2)) begin
-        pk_o_data_q[0] <= pk_o_data_q[1];
-        pk_o_ctrl_q[0] <= pk_o_ctrl_q[1];
+        pk_o_data_q[0]  <= pk_o_data_q[1];
+        pk_o_ctrl_q[0]  <= pk_o_ctrl_q[1];
         pk_o_empty_q[0] <= pk_o_empty_q[1];
-        pk_o_cnt0_q[0] <= pk_o_cnt0_q[1];
-        pk_o_cnt1_q[0] <= pk_o_cnt1_q[1];
+        pk_o_tag_q[0]   <= pk_o_tag_q[1];
       end
       if (pk_emit_q && pk_o_to0) begin
-        pk_o_data_q[0] <= pk_new_data;
-        pk_o_ctrl_q[0] <= pk_new_ctrl;
+        pk_o_data_q[0]  <= pk_new_data;
+        pk_o_ctrl_q[0]  <= pk_new_ctrl;
         pk_o_empty_q[0] <= pk_new_empty;
-        pk_o_cnt0_q[0] <= pk_new_cnt0;
-        pk_o_cnt1_q[0] <= pk_new_cnt1;
+        pk_o_tag_q[0]   <= pk_new_tag;
       end
       if (pk_emit_q && pk_o_to1) begin
-        pk_o_data_q[1] <= pk_new_data;
-        pk_o_ctrl_q[1] <= pk_new_ctrl;
+        pk_o_data_q[1]  <= pk_new_data;
+        pk_o_ctrl_q[1]  <= pk_new_ctrl;
         pk_o_empty_q[1] <= pk_new_empty;
-        pk_o_cnt0_q[1] <= pk_new_cnt0;
-        pk_o_cnt1_q[1] <= pk_new_cnt1;
+        pk_o_tag_q[1]   <= pk_new_tag;
       end
-      pk_done_words <= pk_adv ? {pk_o_cnt1_q[0], pk_o_cnt0_q[0]} : {ENGINES * NW_W{1'b0}};
+      pk_done_words <= pk_adv ? {tag_count(
+          pk_o_tag_q[0], 2'd2
+      ), tag_count(
+          pk_o_tag_q[0], 2'd1
+      )} : {ENGINES * NW_W{1'b0}};
     end
   end
 

@@ -110,16 +110,38 @@ module azd_tx_queue (
   // the space flag is registered and keeps one spare transfer of room, so a source that
   // sends one transfer per flag it sampled never sees TREADY drop
   assign txq_chan_space = txq_space_q;
-  assign s_axis_tready = txq_run_q & txq_room[s_axis_tdest];
+  assign s_axis_tready  = txq_run_q & txq_room[s_axis_tdest];
 
   wire txq_acc = s_axis_tvalid & s_axis_tready;
 
-  // words in the transfer
-  reg [NW_W-1:0] txq_acc_words;
+  // tkeep is contiguous from byte 0, so counts come from its thermometer edges: bit b of the
+  // count is set where a run of 2^b ones ends inside an aligned block of 2^(b+1)
+  function [NB_W-1:0] therm_count;
+    input [AZD_AXIS_KEEP_W-1:0] therm;
+    integer b;
+    integer m;
+    begin
+      therm_count = {NB_W{1'b0}};
+      therm_count[NB_W-1] = therm[AZD_AXIS_KEEP_W-1];
+      for (b = 0; b < NB_W - 1; b = b + 1) begin
+        for (m = 0; m < (AZD_AXIS_KEEP_W >> (b + 1)); m = m + 1) begin
+          if (therm[m*(2<<b)+(1<<b)-1] && !therm[(m+1)*(2<<b)-1]) therm_count[b] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // words in the transfer, from the first byte of each word
+  reg [AZD_AXIS_KEEP_W-1:0] txq_word_therm;
   always @* begin
-    txq_acc_words = {NW_W{1'b0}};
-    for (i = 0; i < BANKS; i = i + 1) txq_acc_words = txq_acc_words + {{(NW_W - 1) {1'b0}}, s_axis_tkeep[8*i]};
+    txq_word_therm = {AZD_AXIS_KEEP_W{1'b0}};
+    for (i = 0; i < BANKS; i = i + 1) txq_word_therm[i] = s_axis_tkeep[8*i];
   end
+  // a word count never passes 16, so the upper bits stay clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NB_W-1:0] txq_acc_count = therm_count(txq_word_therm);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NW_W-1:0] txq_acc_words = txq_acc_count[NW_W-1:0];
 
   // write stage
   reg txq_wr_v_q;
@@ -140,9 +162,9 @@ module azd_tx_queue (
     end else begin
       txq_wr_v_q <= txq_acc;
       if (txq_acc) begin
-        txq_wr_chan_q <= s_axis_tdest;
+        txq_wr_chan_q  <= s_axis_tdest;
         txq_wr_words_q <= txq_acc_words;
-        txq_wr_last_q <= s_axis_tlast;
+        txq_wr_last_q  <= s_axis_tlast;
         txq_wr_start_q <= txq_wr_ptr_q[s_axis_tdest];
       end
     end
@@ -155,11 +177,7 @@ module azd_tx_queue (
     end
   end
 
-  reg [NB_W-1:0] txq_wr_bytes;
-  always @* begin
-    txq_wr_bytes = {NB_W{1'b0}};
-    for (i = 0; i < AZD_AXIS_KEEP_W; i = i + 1) txq_wr_bytes = txq_wr_bytes + {{(NB_W - 1) {1'b0}}, txq_wr_keep_q[i]};
-  end
+  wire [NB_W-1:0] txq_wr_bytes = therm_count(txq_wr_keep_q);
 
   // read request stage
   reg txq_rq_v_q;
@@ -174,7 +192,7 @@ module azd_tx_queue (
     end else begin
       txq_rq_v_q <= sch_rd_valid;
       if (sch_rd_valid) begin
-        txq_rq_chan_q <= sch_rd_chan;
+        txq_rq_chan_q  <= sch_rd_chan;
         txq_rq_words_q <= sch_rd_words;
       end
     end
@@ -255,7 +273,7 @@ module azd_tx_queue (
           rn_d = rn_q - 1'b1;
           started_d = 1'b0;
         end else if (take_here) begin
-          rb_d[0] = rb_q[0] - sch_take_bytes;
+          rb_d[0]   = rb_q[0] - sch_take_bytes;
           started_d = 1'b1;
         end
 

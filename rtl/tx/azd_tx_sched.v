@@ -188,11 +188,11 @@ module azd_tx_sched (
   wire [SLOTS-1:0] sch_rec_sop[0:ENGINES-1];
 
   assign sch_rec_bytes[0] = {axq_rec_bytes, txq0_rec_bytes};
-  assign sch_rec_end[0] = {axq_rec_end, txq0_rec_end};
-  assign sch_rec_sop[0] = {axq_rec_sop, txq0_rec_sop};
+  assign sch_rec_end[0]   = {axq_rec_end, txq0_rec_end};
+  assign sch_rec_sop[0]   = {axq_rec_sop, txq0_rec_sop};
   assign sch_rec_bytes[1] = {axc_rec_bytes, txq1_rec_bytes};
-  assign sch_rec_end[1] = {axc_rec_end, txq1_rec_end};
-  assign sch_rec_sop[1] = {axc_rec_sop, txq1_rec_sop};
+  assign sch_rec_end[1]   = {axc_rec_end, txq1_rec_end};
+  assign sch_rec_sop[1]   = {axc_rec_sop, txq1_rec_sop};
 
   wire [ENGINES-1:0] sch_take_valid;
   wire [SLOT_W-1:0] sch_take_slot[0:ENGINES-1];
@@ -202,7 +202,6 @@ module azd_tx_sched (
   wire [SLOT_W-1:0] sch_rd_slot[0:ENGINES-1];
   wire [NW_W-1:0] sch_rd_words[0:ENGINES-1];
   wire [RND_W-1:0] sch_round[0:ENGINES-1];
-  wire [ENGINES-1:0] sch_round_end;
 
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_eng
@@ -224,38 +223,36 @@ module azd_tx_sched (
       wire [2:0] ck_eopb;
 
       azd_tx_sched_engine u_engine (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .cfg_bmax_b        (sch_bmax_b_q),
-          .cfg_bmm_b         (sch_bmm_b_q),
-          .cfg_bpm_b         (sch_bpm_b_q),
-          .cfg_min_en        (sch_min_en_q),
-          .cfg_win           (sch_win_q),
-          .sch_quantum       (quantum),
-          .sch_xon           (xon),
-          .sch_rec_bytes     (sch_rec_bytes[ge]),
-          .sch_rec_end       (sch_rec_end[ge]),
-          .sch_rec_sop       (sch_rec_sop[ge]),
-          .sch_take_valid    (sch_take_valid[ge]),
-          .sch_take_slot     (sch_take_slot[ge]),
-          .sch_take_bytes    (sch_take_bytes[ge]),
-          .sch_take_last     (sch_take_last[ge]),
-          .sch_rd_valid      (sch_rd_valid[ge]),
-          .sch_rd_slot       (sch_rd_slot[ge]),
-          .sch_rd_words      (sch_rd_words[ge]),
-          .sch_ck_valid      (ck_valid),
-          .sch_ck_slot       (ck_slot),
-          .sch_ck_words      (ck_words),
-          .sch_ck_sop        (ck_sop),
-          .sch_ck_last       (ck_last),
-          .sch_ck_eop        (ck_eop),
-          .sch_ck_eopb       (ck_eopb),
-          .pk_pop            (pk_ck_pop[ge*2+:2]),
-          .pk_done_words     (pk_done_words[ge*NW_W+:NW_W]),
-          .sch_round         (sch_round[ge]),
-          .sch_round_end     (sch_round_end[ge]),
-          .sch_peer_round    (sch_round[1-ge]),
-          .sch_peer_round_end(sch_round_end[1-ge])
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .cfg_bmax_b    (sch_bmax_b_q),
+          .cfg_bmm_b     (sch_bmm_b_q),
+          .cfg_bpm_b     (sch_bpm_b_q),
+          .cfg_min_en    (sch_min_en_q),
+          .cfg_win       (sch_win_q),
+          .sch_quantum   (quantum),
+          .sch_xon       (xon),
+          .sch_rec_bytes (sch_rec_bytes[ge]),
+          .sch_rec_end   (sch_rec_end[ge]),
+          .sch_rec_sop   (sch_rec_sop[ge]),
+          .sch_take_valid(sch_take_valid[ge]),
+          .sch_take_slot (sch_take_slot[ge]),
+          .sch_take_bytes(sch_take_bytes[ge]),
+          .sch_take_last (sch_take_last[ge]),
+          .sch_rd_valid  (sch_rd_valid[ge]),
+          .sch_rd_slot   (sch_rd_slot[ge]),
+          .sch_rd_words  (sch_rd_words[ge]),
+          .sch_ck_valid  (ck_valid),
+          .sch_ck_slot   (ck_slot),
+          .sch_ck_words  (ck_words),
+          .sch_ck_sop    (ck_sop),
+          .sch_ck_last   (ck_last),
+          .sch_ck_eop    (ck_eop),
+          .sch_ck_eopb   (ck_eopb),
+          .pk_pop        (pk_ck_pop[ge*2+:2]),
+          .pk_done_words (pk_done_words[ge*NW_W+:NW_W]),
+          .sch_round     (sch_round[ge]),
+          .sch_peer_round(sch_round[1-ge])
       );
 
       // chunk description waits for the read data
@@ -270,21 +267,21 @@ module azd_tx_sched (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ck_valid_q <= 1'b0;
-          ck_slot_q <= {SLOT_W{1'b0}};
+          ck_slot_q  <= {SLOT_W{1'b0}};
           ck_words_q <= {NW_W{1'b0}};
-          ck_sop_q <= 1'b0;
-          ck_last_q <= 1'b0;
-          ck_eop_q <= 1'b0;
-          ck_eopb_q <= 3'd0;
+          ck_sop_q   <= 1'b0;
+          ck_last_q  <= 1'b0;
+          ck_eop_q   <= 1'b0;
+          ck_eopb_q  <= 3'd0;
         end else begin
           ck_valid_q <= ck_valid;
           if (ck_valid) begin
-            ck_slot_q <= ck_slot;
+            ck_slot_q  <= ck_slot;
             ck_words_q <= ck_words;
-            ck_sop_q <= ck_sop;
-            ck_last_q <= ck_last;
-            ck_eop_q <= ck_eop;
-            ck_eopb_q <= ck_eopb;
+            ck_sop_q   <= ck_sop;
+            ck_last_q  <= ck_last;
+            ck_eop_q   <= ck_eop;
+            ck_eopb_q  <= ck_eopb;
           end
         end
       end

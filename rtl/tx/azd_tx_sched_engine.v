@@ -28,9 +28,7 @@ module azd_tx_sched_engine (
     pk_pop,
     pk_done_words,
     sch_round,
-    sch_round_end,
-    sch_peer_round,
-    sch_peer_round_end
+    sch_peer_round
 );
 
   // shared definitions, most of them unused here
@@ -40,6 +38,7 @@ module azd_tx_sched_engine (
 
   localparam integer SLOTS = AZD_SLICE_CHANNELS + 1;
   localparam integer SLOT_W = 6;
+  localparam integer FIND_W = 1 << SLOT_W;
   localparam integer REC_W = 12;
   localparam integer Q_W = 12;
   localparam integer DEF_W = 14;
@@ -86,11 +85,7 @@ module azd_tx_sched_engine (
   input wire [1:0] pk_pop;
   input wire [NW_W-1:0] pk_done_words;
   output reg [RND_W-1:0] sch_round;
-  output wire sch_round_end;
   input wire [RND_W-1:0] sch_peer_round;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire sch_peer_round_end;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   integer i;
   genvar gs;
@@ -146,21 +141,39 @@ module azd_tx_sched_engine (
     end
   endgenerate
 
+  // lowest set slot, as a tree of pairwise selections
+  function [SLOT_W:0] first_set;
+    input [FIND_W-1:0] mask;
+    reg [FIND_W-1:0] hit;
+    reg [FIND_W*SLOT_W-1:0] idx;
+    integer lvl;
+    integer k;
+    integer n;
+    begin
+      hit = mask;
+      for (k = 0; k < FIND_W; k = k + 1) idx[k*SLOT_W+:SLOT_W] = k[SLOT_W-1:0];
+      n = FIND_W;
+      for (lvl = 0; lvl < SLOT_W; lvl = lvl + 1) begin
+        n = n >> 1;
+        for (k = 0; k < n; k = k + 1) begin
+          idx[k*SLOT_W+:SLOT_W] = hit[2*k] ? idx[2*k*SLOT_W+:SLOT_W] : idx[(2*k+1)*SLOT_W+:SLOT_W];
+          hit[k] = hit[2*k] | hit[2*k+1];
+        end
+      end
+      first_set = {hit[0], idx[SLOT_W-1:0]};
+    end
+  endfunction
+
   // first set slot at or after a search point, else the first set slot
   function [SLOT_W:0] find_circ;
     input [SLOTS-1:0] mask;
     input [SLOT_W-1:0] from;
-    integer k;
-    reg [SLOT_W:0] ahead;
-    reg [SLOT_W:0] first;
+    reg [FIND_W-1:0] wide;
+    reg [  SLOT_W:0] ahead;
     begin
-      ahead = {1'b0, {SLOT_W{1'b0}}};
-      first = {1'b0, {SLOT_W{1'b0}}};
-      for (k = SLOTS - 1; k >= 0; k = k - 1) begin
-        if (mask[k] && (k >= from)) ahead = {1'b1, k[SLOT_W-1:0]};
-        if (mask[k]) first = {1'b1, k[SLOT_W-1:0]};
-      end
-      find_circ = ahead[SLOT_W] ? ahead : first;
+      wide = {{(FIND_W - SLOTS) {1'b0}}, mask};
+      ahead = first_set(wide & ({FIND_W{1'b1}} << from));
+      find_circ = ahead[SLOT_W] ? ahead : first_set(wide);
     end
   endfunction
 
@@ -200,10 +213,11 @@ module azd_tx_sched_engine (
       (sch_cand_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size});
 
   wire sch_cred_ok = sch_cred_q != {CRED_W{1'b0}};
-  // words of each slot between issue and the packer output, at most cfg_win
+
+  // words of each slot between issue and the packer output stay within cfg_win, which
+  // bounds what a channel sends after XOFF; the engine as a whole keeps about the
+  // pipeline's worth in flight, so that bursts do not queue in front of the packer
   reg [BF_CNT_W-1:0] sch_bf_cnt_q;
-  // the engine as a whole keeps about the pipeline's worth of words in flight, so that
-  // bursts do not queue in front of the packer and the per-slot windows stay useful
   reg [WIN_W-1:0] sch_eng_infl_q;
   wire sch_bf_room = sch_bf_cnt_q != BF_DEPTH[BF_CNT_W-1:0];
   wire sch_eng_room_cur = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <=
@@ -234,7 +248,7 @@ module azd_tx_sched_engine (
 
   // round barrier between the two engines
   // a wrap waits one cycle after a deficit write-back so that the next visit sees it
-  assign sch_round_end = ~sch_act_q & sch_no_cand & ~sch_in_cont & ~sch_wb_q;
+  wire sch_round_end = ~sch_act_q & sch_no_cand & ~sch_in_cont & ~sch_wb_q;
   // an engine may run at most one round ahead of its peer
   wire sch_wrap = sch_round_end & ((sch_round + 1'b1 == sch_peer_round) | (sch_round == sch_peer_round));
 
@@ -332,7 +346,6 @@ module azd_tx_sched_engine (
 
       // chunk credits
       sch_cred_q <= sch_cred_q - {{(CRED_W - 1) {1'b0}}, sch_rd_valid} + {{(CRED_W - 2) {1'b0}}, pk_pop};
-      // chunk credits
     end
   end
 
@@ -387,26 +400,26 @@ module azd_tx_sched_engine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_ck_valid <= 1'b0;
-      sch_ck_slot <= {SLOT_W{1'b0}};
+      sch_ck_slot  <= {SLOT_W{1'b0}};
       sch_ck_words <= {NW_W{1'b0}};
-      sch_ck_sop <= 1'b0;
-      sch_ck_last <= 1'b0;
-      sch_ck_eop <= 1'b0;
-      sch_ck_eopb <= 3'd0;
+      sch_ck_sop   <= 1'b0;
+      sch_ck_last  <= 1'b0;
+      sch_ck_eop   <= 1'b0;
+      sch_ck_eopb  <= 3'd0;
     end else begin
       sch_ck_valid <= sch_rd_valid;
       if (sch_rd_valid) begin
         sch_ck_slot  <= sch_rd_slot;
         sch_ck_words <= sch_rd_words;
         if (sch_go_cont) begin
-              sch_ck_sop <= 1'b0;
+          sch_ck_sop  <= 1'b0;
           sch_ck_last <= sch_cont_q <= BEAT_BW;
-          sch_ck_eop <= sch_cont_eop_q && (sch_cont_q <= BEAT_BW);
+          sch_ck_eop  <= sch_cont_eop_q && (sch_cont_q <= BEAT_BW);
           sch_ck_eopb <= sch_cont_eopb_q;
         end else begin
-          sch_ck_sop <= sch_rec_sop[sch_new_slot];
+          sch_ck_sop  <= sch_rec_sop[sch_new_slot];
           sch_ck_last <= !sch_new_multi;
-          sch_ck_eop <= sch_new_last && !sch_new_multi;
+          sch_ck_eop  <= sch_new_last && !sch_new_multi;
           sch_ck_eopb <= sch_new_size[2:0];
         end
       end

@@ -1,4 +1,3 @@
-`timescale 1ns / 1ps
 
 // packet under test, bytes in stream order
 class tb_pkt;
@@ -233,7 +232,7 @@ module tb;
 
   function automatic byte unsigned pat(int ch, int id, int k);
     int unsigned h;
-    h = (ch * 131 + id * 7919 + k * 31) ^ (seed * 2654435761);
+    h = (ch * 131 + id * 7919 + k * 31) ^ (seed * 32'h9E37_79B1);
     h = h ^ (h >> 13);
     return h[7:0] ^ h[15:8];
   endfunction
@@ -623,16 +622,15 @@ module tb;
     always @(posedge clk)
       if (!in_reset) begin
         st_infl_sum[gd] += u_sch.g_eng[gd].u_engine.sch_eng_infl_q;
-      st_cyc[gd]++;
-      if (u_sch.g_eng[gd].u_engine.sch_go_new) st_issue[gd]++;
+        st_cyc[gd]++;
+        if (u_sch.g_eng[gd].u_engine.sch_go_new) st_issue[gd]++;
         else if (u_sch.g_eng[gd].u_engine.sch_cur_ok) begin
-        st_cur_blk[gd]++;
-        if (!u_sch.g_eng[gd].u_engine.sch_cred_ok) st_blk_cred[gd]++;
-        else if (!u_sch.g_eng[gd].u_engine.sch_bf_room) st_blk_bf[gd]++;
-        else if (!u_sch.g_eng[gd].u_engine.sch_cur_win) st_blk_win[gd]++;
-        else st_blk_eng[gd]++;
-      end
-        else if (u_sch.g_eng[gd].u_engine.sch_cur_done) st_done[gd]++;
+          st_cur_blk[gd]++;
+          if (!u_sch.g_eng[gd].u_engine.sch_cred_ok) st_blk_cred[gd]++;
+          else if (!u_sch.g_eng[gd].u_engine.sch_bf_room) st_blk_bf[gd]++;
+          else if (!u_sch.g_eng[gd].u_engine.sch_cur_win) st_blk_win[gd]++;
+          else st_blk_eng[gd]++;
+        end else if (u_sch.g_eng[gd].u_engine.sch_cur_done) st_done[gd]++;
         else if (u_sch.g_eng[gd].u_engine.sch_round_end) st_rend[gd]++;
         else if (!u_sch.g_eng[gd].u_engine.sch_act_q) st_noc[gd]++;
         else st_idle[gd]++;
@@ -651,11 +649,19 @@ module tb;
           st_idle[e]
       );
     for (int e = 0; e < 2; e++)
-      $display("engine %0d blocked by credits %0d, burst list %0d, window %0d, engine window %0d, mean in flight %.1f", e, st_blk_cred[e], st_blk_bf[e], st_blk_win[e], st_blk_eng[e], real'(st_infl_sum[e]) / st_cyc[e]);
+      $display(
+          "engine %0d blocked by credits %0d, burst list %0d, window %0d, engine window %0d, mean in flight %.1f",
+          e,
+          st_blk_cred[e],
+          st_blk_bf[e],
+          st_blk_win[e],
+          st_blk_eng[e],
+          real'(st_infl_sum[e]) / st_cyc[e]
+      );
   endtask
 
   // ------------------------------------------------------------------
-  // helpers
+  // common tasks
   task automatic reset_dut(int cycles);
     in_reset = 1;
     rst_n <= 1'b0;
@@ -725,8 +731,8 @@ module tb;
   task automatic t_three_close();
     // a slow consumer lets the packer fill whole beats from one slice
     cfg_bshort = 8;
-    adv_mode = 2;
-    hold_pct = 40;
+    adv_mode   = 2;
+    hold_pct   = 40;
     repeat (5) @(posedge clk);
     for (int k = 0; k < 40; k++) begin
       add_pkt(9, 64);
@@ -817,7 +823,7 @@ module tb;
     repeat (200) @(posedge clk);
     if (msg_wait_on) fail("doorbell never sent");
     $display("longest doorbell wait: %0d words (BurstMax %0d words)", msg_wait_max, cfg_bmax);
-    if (msg_wait_max > cfg_bmax + cfg_bshort + 6 * 16) fail("doorbell waited past its bound");
+    if (msg_wait_max > cfg_bmax + cfg_bshort + 5 * 16) fail("doorbell waited past its bound");
   endtask
 
   task automatic t_reset();
@@ -894,7 +900,8 @@ module tb;
         src_full = 1;
         t_rate(64, 64, 64, 10000, eff, idle_frac);
         $display("64-byte packets over 64 channels: data %.4f of words, idle %.4f", eff, idle_frac);
-        if (idle_frac > 0.0) fail($sformatf("%0.0f idle words at full load with 64-byte packets", idle_frac * 160000));
+        if (idle_frac > 0.0)
+          fail($sformatf("%0.0f idle words at full load with 64-byte packets", idle_frac * 160000));
         if (eff < 0.888) fail("64-byte efficiency below 8/9");
       end
       "uniform": begin

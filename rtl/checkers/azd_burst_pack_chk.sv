@@ -1,0 +1,99 @@
+module azd_burst_pack_chk #(
+    parameter int FIFO_DEPTH = 8,
+    parameter int FIFO_CNT_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] ck_valid,
+    input logic [FIFO_CNT_W-1:0] cnt0,
+    input logic [FIFO_CNT_W-1:0] cnt1,
+    input logic [FIFO_CNT_W-1:0] cb0,
+    input logic [FIFO_CNT_W-1:0] cb1,
+    input logic [1:0] pop0,
+    input logic [1:0] pop1,
+    input logic [1:0] out_cnt,
+    input logic emit,
+    input logic [5:0] fill,
+    input logic open,
+    input logic open_e,
+    input logic adv,
+    input logic [1023:0] beat_data,
+    input logic [15:0] beat_ctrl,
+    input logic beat_empty,
+    input logic mg_valid,
+    input logic mg_ready,
+    input logic [63:0] mg_data
+);
+
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !reset_seen);
+
+  // chunk queues never overflow and pop only what they hold
+  a_fifo0_room :
+  assert property (ck_valid[0] |-> cnt0 < FIFO_CNT_W'(FIFO_DEPTH) || pop0 != 0);
+  a_fifo1_room :
+  assert property (ck_valid[1] |-> cnt1 < FIFO_CNT_W'(FIFO_DEPTH) || pop1 != 0);
+  a_fifo0_pop :
+  assert property (FIFO_CNT_W'(pop0) <= cnt0);
+  a_fifo1_pop :
+  assert property (FIFO_CNT_W'(pop1) <= cnt1);
+  a_bursts_in_fifo :
+  assert property (cb0 <= cnt0 && cb1 <= cnt1);
+
+  // a started burst has its next chunk queued, so no idle word ever lands inside it
+  a_open_has_chunk :
+  assert property (open |-> (open_e ? cnt1 : cnt0) != 0);
+  a_open_means_full_beat :
+  assert property (emit && open |-> fill >= 6'd16);
+
+  // a beat is always presented and holds still until it is taken
+  a_out_count :
+  assert property (out_cnt == 2'd1 || out_cnt == 2'd2);
+  a_beat_stable :
+  assert property (!adv |=> $stable(beat_data) && $stable(beat_ctrl) && $stable(beat_empty));
+
+  // at most two burst control words in a beat
+  function automatic int bursts_in(logic [1023:0] data, logic [15:0] ctrl);
+    int n = 0;
+    for (int i = 0; i < 16; i++) if (ctrl[i] && data[64*i+62]) n++;
+    return n;
+  endfunction
+  a_two_bursts :
+  assert property (bursts_in(beat_data, beat_ctrl) <= 2);
+
+  // doorbell handshake
+  a_msg_hold :
+  assert property (mg_valid && !mg_ready |=> mg_valid && $stable(mg_data));
+
+endmodule
+
+bind azd_burst_pack azd_burst_pack_chk #(
+    .FIFO_CNT_W(FIFO_CNT_W)
+) u_burst_pack_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ck_valid(sch_ck_valid),
+    .cnt0(pk_cnt[0]),
+    .cnt1(pk_cnt[1]),
+    .cb0(pk_cb[0]),
+    .cb1(pk_cb[1]),
+    .pop0(pk_pop[0]),
+    .pop1(pk_pop[1]),
+    .out_cnt(pk_out_cnt_q),
+    .emit(pk_emit_q),
+    .fill(pk_fill_q),
+    .open(pk_open_q),
+    .open_e(pk_open_e_q),
+    .adv(pk_adv),
+    .beat_data(pk_beat_data),
+    .beat_ctrl(pk_beat_ctrl),
+    .beat_empty(pk_beat_empty),
+    .mg_valid(mg_tx_valid),
+    .mg_ready(pk_mg_ready),
+    .mg_data(mg_tx_data)
+);
