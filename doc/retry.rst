@@ -115,25 +115,24 @@ Every message has a defined effect in every state. A beat that does not
 fit the state is an error and leads to a new request, never to a silent
 change of the count.
 
-=================  ============  =============  =============  ===============
-Beat               LIVE          SETTLE         WAIT           DISCARD
-=================  ============  =============  =============  ===============
-numbered, good,    forward,      drop           drop           below commit:
-count matches      count                                       drop, count;
-                                                               at commit:
-                                                               resume, LIVE
-numbered, damaged  forward (the  drop           drop           request, WAIT
-                   commit stage
-                   rolls back)
-sequence field     abort,        drop           drop           request, WAIT
-off the count      SETTLE
-REPLAY_START,      abort,        drop           accept,        restart the
-id of ours         SETTLE                       DISCARD        count
-REPLAY_START,      abort,        drop           drop           request, WAIT
-other id           SETTLE
-IDLE, RETRY_       ignore        ignore         ignore         ignore
-REQUEST, SEQ_SYNC
-=================  ============  =============  =============  ===============
+====================  ============  ======  =======  ====================
+Beat                  LIVE          SETTLE  WAIT     DISCARD
+====================  ============  ======  =======  ====================
+numbered, good,       forward,      drop    drop     below the commit
+count matches         count                          point drop and count,
+                                                     at it resume and go
+                                                     LIVE
+numbered, damaged     forward (the  drop    drop     request, WAIT
+                      commit stage
+                      rolls back)
+sequence field off    abort,        drop    drop     request, WAIT
+the count             SETTLE
+REPLAY_START with an  abort,        drop    accept,  restart the count
+id of ours            SETTLE                DISCARD
+REPLAY_START with     abort,        drop    drop     request, WAIT
+another id            SETTLE
+other link beat       ignore        ignore  ignore   ignore
+====================  ============  ======  =======  ====================
 
 A rollback of the commit stage (``cm_rollback``, after a damaged word, an
 abort or the commit guard) moves LIVE and SETTLE to WAIT, and a request is
@@ -278,7 +277,7 @@ invariants and asserts for no loss, no duplication and order (each word that
 reaches the commit point is the next one sent, checked through ghost numbers
 that count modulo twice the sequence space) and a liveness property: from
 every reachable state, a state with every sent beat acknowledged and the
-receiver live can be reached, which rules out deadlock and lasting
+receiver live can be reached. This rules out deadlock and lasting
 starvation once the link stops failing.
 
 =============  ==================================================================
@@ -287,70 +286,82 @@ Model          Covers
 retry_link     one data direction between two ends: damaged beats in either
                direction (any beat, including RETRY_REQUEST and REPLAY_START),
                reverse beats without an acknowledge (acknowledge loss alone),
-               beats without an idle word, retry and acknowledge timeouts at any
-               time, request ids, the window limit, partial commits and the skip
-               of committed words, retrain by exhausted attempts
-retry_degrade  the same with freezes during which rows are lost, and retrains
-               at any time
-retry_resets   the same with either end reset at any time (new epoch, flush of
-               the survivor) and retrains
+               retry and acknowledge timeouts at any moment, request ids, the
+               window limit, partial commits and the skip of committed words,
+               retrain after exhausted attempts
+retry_degrade  freezes during which rows are lost in both directions, with the
+               exchange at the end of each
+retry_resets   either end reset at any moment (new epoch, flush of the
+               survivor) and retrains at any moment
 retry_tx_pipe  the transmit pipeline cycle by cycle: slot plan, input stage,
                RAM write and read-ahead, queue, restarts, window
 =============  ==================================================================
 
 Sizes: sequence space 4, window 2, 2 words per beat, data runs of at most 2
-words, 2 request ids, retrain after 1 attempt, 2 beats in flight forward and
-2 backward. The pipeline model uses a sequence space of 4, a window of 3 and
-a read-ahead queue of 2. Each run takes under two minutes on one core.
+words, 2 request ids, a retrain after 1 attempt without progress, 2 beats in
+flight in each direction. The pipeline model uses a sequence space of 4, a
+window of 3 and a read-ahead queue of 2. The four runs take 198 s, 129 s,
+13 s and 5 s on 8 threads (6.6 million, 5.3 million, 0.4 million and 57
+thousand states).
 
-The models leave out the following. The data direction from the other end
-(it is symmetric) and calendar bits. The commit pipeline latency, which is
-covered by SETTLE in the RTL and by the unit test. The degrade and reset
-variants drop word damage to stay inside five minutes, and the link variant
-loses rows only through damage. Time is not modelled, so a timeout may fire
-at any moment. Ids therefore wrap immediately, and states that reuse an id
-still in flight are excluded by assumption. Only the first beats of a window
-matter, so larger windows and sequence spaces are not checked.
+The models leave out the following:
+
+* the data direction from the other end, which is symmetric, and calendar
+  bits;
+* the sequence field of idle words: model beats carry none, so the count is
+  checked only through the ghost numbers, and the SEQ_GAP path (which acts
+  like a damaged beat) is not exercised;
+* the latency of the commit stage, which SETTLE covers in the RTL and the
+  unit test covers with a commit stand-in of several cycles;
+* word damage and premature timeouts in the degrade and reset variants, which
+  fire timeouts only on an empty link to stay inside five minutes;
+* beats with two closing words, which behave as a beat with one;
+* time: a timeout may fire at any moment, so ids wrap at once, and states
+  that reuse an id still in flight are excluded by an assumption (an id comes
+  round only after 256 requests). A retry timeout shorter than the round trip
+  therefore shows up only in the unit test.
 
 Counterexamples
 ---------------
 
-================================  ============================================  ==================
-Case found                        Rule that fixed it                            Test
-================================  ============================================  ==================
-A REPLAY_START answering a        REPLAY_START is accepted only for ids sent    retry_degrade,
-request from before a degrade     since the last halt, and the halt ends with   retry_stale
-was accepted after it, and beats  a SEQ_SYNC with a new id
-after it had been lost
-A damaged beat while discarding   a damaged or unknown beat in DISCARD ends     retry_discard
-was skipped, the count went off   the replay with a new request
-by one and a beat was lost
-A replay resumed at word 0 of a   the resumed beat carries the commit position  retry_errors
-partly committed beat and         in ``rr_first``
-delivered its words twice
-A window of one beat held a data  values below 8 act as 8                       retry_window
-run whose closing word was never
-sent, and nothing progressed
-Replay started from the number    the replay starts at the oldest               retry_restart
-in the request after later        unacknowledged beat, latched at the request
-acknowledges freed its beats
-A read in flight during a restart the restart drops the read in flight          retry_restart
-was pushed into the new replay
-A replayed beat was planned from  the plan counts the entries present next      retry_errors
-the queue count of the current    cycle
-cycle and found the queue empty
-The read-ahead credit ignored     the credit counts the beat sent in this       retry_restart
-the beat sent in the same cycle   cycle
-and left two gaps in a replay
-A survivor that learnt of the     the pulse comes while the link is down, and   retry_peer_reset
-new epoch after link-up           the offset is taken a cycle late
-discarded the first beats of the
-new epoch as duplicates
-A retry timeout shorter than the  answers to every request since the last       retry_stale
-round trip made every answer      halt are accepted
-stale and nothing progressed
-================================  ============================================  ==================
+The first six rows were found by the models, the last two by the unit test.
+Each was fixed by the rule given, and the models or the test now pass.
 
-The last two rows were found by the unit test against the first version of
-the RTL rather than by the models, and the models were extended to cover
-them.
+======================================  ======================================  ===================
+Case found                              Rule that fixed it                      Test
+======================================  ======================================  ===================
+retry_link: a damaged beat during the   a damaged or unknown beat in DISCARD    retry_discard
+discard was skipped, the count went     ends the replay with a new request
+off by one and a beat was lost
+retry_link: a replay resumed at word 0  the resumed beat carries the commit     retry_errors
+of a partly committed beat and          position in ``rr_first``
+delivered its words twice
+retry_link: a window of one beat held   limits below 8 act as 8                 retry_window
+a data run whose closing word was
+never sent, and nothing progressed
+retry_degrade: a REPLAY_START sent      only ids sent since the last halt are   retry_freeze_start
+before a freeze was accepted after it,  accepted, and a halt ends with a
+while beats behind it had been lost     SEQ_SYNC under a new id
+retry_resets: a survivor that learnt    the survivor flushes before the link    retry_peer_reset
+of the new epoch after link-up          comes up (an assumption on the link
+expected its old numbers and misplaced  manager)
+the first beats of the new epoch
+retry_tx_pipe: a read in flight during  a restart empties the queue together   retry_restart
+a restart was queued into the new       with the read in flight
+replay
+unit test: the survivor took the        the offset is taken a cycle after the   retry_peer_reset
+numbering offset in the cycle in which  pulse
+the commit stage left a partial beat,
+and dropped beat 0 of the new epoch
+unit test: a retry timeout shorter      the answer to any request since the     retry_stale
+than the round trip made every answer   last halt is accepted
+stale, and nothing progressed
+======================================  ======================================  ===================
+
+The pipeline model also showed that a replayed beat must be planned only
+when the queue will hold it in the next cycle, and that the read-ahead
+credit must count the beat leaving in the same cycle or a replay gets a
+second gap. In the RTL the credit rule keeps a read in flight whenever the
+queue is about to run dry, so the first of these cannot fail in simulation.
+The bound checker asserts that a replayed beat is never planned on an empty
+queue.

@@ -1,7 +1,7 @@
 # rumur checks of the link retry protocol; each verifier must report no error
 
 BUILD ?= ../build/model
-THREADS ?= 4
+THREADS ?= $(shell nproc)
 CFLAGS ?= -O2 -mcx16
 LIMIT ?= 300
 

@@ -1,7 +1,7 @@
 -- link retry messages, one data direction (a transmits, b receives)
 --
--- b's transmitter carries acknowledges and requests back to a. a's own
--- receiver traffic appears in the forward stream only as foreign link beats.
+-- b's transmitter carries acknowledges and requests back to a. Link beats of
+-- a's own receiver (F_LINK) are ignored by b in every state and are not sent.
 
 const
   SEQS: 4;
@@ -92,7 +92,6 @@ var
   rx_attempts: attempt_t;
   rx_req_pend: boolean;
   rx_req_sync: boolean;
-  rx_req_counted: boolean;
   rx_id_lo: id_t;
   rx_id_any: boolean;
   rx_flush_pend: boolean;
@@ -114,7 +113,8 @@ begin
   return dist(lo, v) <= dist(lo, hi);
 end;
 
--- the packer closes every run of data words within RUN words
+-- the packer closes every run of data words within RUN words; a beat with
+-- two closing words adds nothing to one with a closing word in either place
 function run_ok(k0: kind_t; k1: kind_t): boolean;
 var r: 0..RUN + WORDS;
 begin
@@ -231,13 +231,13 @@ begin
          (tx_start_pend & tx_start_id = n);
 end;
 
-procedure rx_request(sync: boolean; counted: boolean);
+-- a RETRY_REQUEST counts as an attempt, a SEQ_SYNC does not
+procedure rx_request(sync: boolean);
 begin
   rx_rollback();
   rx_st := RX_WAIT;
   rx_req_pend := true;
   rx_req_sync := sync;
-  rx_req_counted := counted;
 end;
 
 -- a replay start answers one of the requests sent since the last halt
@@ -252,7 +252,6 @@ begin
   rx_st := RX_WAIT;
   rx_req_pend := false;
   undefine rx_req_sync;
-  undefine rx_req_counted;
   rx_id_any := false;
   undefine rx_id_lo;
 end;
@@ -301,7 +300,6 @@ begin
   rx_attempts := 0;
   rx_req_pend := false;
   undefine rx_req_sync;
-  undefine rx_req_counted;
   rx_id_any := false;
   undefine rx_id_lo;
   rx_flush_pend := false;
@@ -387,7 +385,6 @@ var m: fwd_t;
 begin
   undefine m;
   m.t := F_NUM;
-  m.sq := tx_rp;
   m.kinds := tx_buf[tx_rp].kinds;
   m.gh := tx_buf[tx_rp].gh;
   fq_push(m);
@@ -402,13 +399,12 @@ end;
 ruleset k0: kind_t; k1: kind_t do
   rule "a sends a new beat"
     link_up & tx_synced & !tx_start_pend & !tx_replay & fq_n < FQ &
-    dist(tx_ack, tx_ns) < WIN & run_ok(k0, k1)
+    dist(tx_ack, tx_ns) < WIN & run_ok(k0, k1) & !(k0 = CTRL & k1 = CTRL)
   ==>
   var m: fwd_t;
   begin
     undefine m;
     m.t := F_NUM;
-    m.sq := tx_ns;
     m.kinds[0] := k0;
     m.kinds[1] := k1;
     m.gh := tx_ns_gh;
@@ -445,8 +441,9 @@ begin
   end;
 end;
 
+-- the event variants fire timeouts only on an empty link, the link variant at any time
 rule "a acknowledge timeout"
-  link_up & !frozen & tx_synced & !tx_start_pend & tx_ack != tx_ns & !tx_retrain
+  link_up & !frozen & (!EVENTS | fq_n + rq_n = 0) & tx_synced & !tx_start_pend & tx_ack != tx_ns & !tx_retrain
 ==>
 begin
   if tx_attempts = ATTEMPTS then
@@ -474,12 +471,12 @@ begin
       switch m.t
       case F_NUM:
         if !isundefined(m.sq) & m.sq != rx_exp then
-          rx_request(false, true);
+          rx_request(false);
         else
           rx_process(m, 0);
         end;
       case F_BAD, F_START:
-        rx_request(false, true);
+        rx_request(false);
       case F_LINK:
       end;
     case RX_WAIT:
@@ -490,7 +487,7 @@ begin
       switch m.t
       case F_NUM:
         if !isundefined(m.sq) & m.sq != rx_exp then
-          rx_request(false, true);
+          rx_request(false);
         elsif rx_exp != rx_c then
           assert m.gh % SEQS = rx_exp "sequence count disagrees with the beat";
           assert gdist(m.gh, rx_c_gh) >= 1 & gdist(m.gh, rx_c_gh) <= WIN
@@ -502,12 +499,12 @@ begin
           rx_process(m, rx_p);
         end;
       case F_BAD:
-        rx_request(false, true);
+        rx_request(false);
       case F_START:
         if rx_ours(m.id) then
           rx_accept_start(m);
         else
-          rx_request(false, true);
+          rx_request(false);
         end;
       case F_LINK:
       end;
@@ -532,10 +529,10 @@ rule "b sends its request"
 ==>
 var m: rev_t;
 begin
-  if rx_req_counted & rx_attempts = ATTEMPTS then
+  if !rx_req_sync & rx_attempts = ATTEMPTS then
     rx_retrain := true;
   else
-    if rx_req_counted then
+    if !rx_req_sync then
       rx_attempts := rx_attempts + 1;
     end;
     rx_id := (rx_id + 1) % IDS;
@@ -553,26 +550,18 @@ begin
   end;
   rx_req_pend := false;
   undefine rx_req_sync;
-  undefine rx_req_counted;
 end;
 
 rule "b retry timeout"
-  link_up & !frozen & rx_st != RX_LIVE & !rx_req_pend & !rx_retrain
+  link_up & !frozen & (!EVENTS | fq_n + rq_n = 0) & rx_st != RX_LIVE & !rx_req_pend & !rx_retrain
 ==>
 begin
-  rx_request(false, true);
+  rx_request(false);
 end;
 
 -- link
 
 ruleset i: 0..FQ-1 do
-  rule "forward beat without an idle word"
-    !EVENTS & i < fq_n & fq[i].t = F_NUM & !isundefined(fq[i].sq)
-  ==>
-  begin
-    undefine fq[i].sq;
-  end;
-
   rule "forward beat damaged"
     !EVENTS & i < fq_n & fq[i].t != F_BAD
   ==>
@@ -612,11 +601,11 @@ rule "degrade ends"
 ==>
 begin
   frozen := false;
-  rx_request(true, false);
+  rx_request(true);
 end;
 
 rule "retrain"
-  link_up & (EVENTS | rx_retrain | tx_retrain)
+  link_up & (RESETS | rx_retrain | tx_retrain)
 ==>
 begin
   link_down();
@@ -629,7 +618,7 @@ begin
   link_up := true;
   tx_attempts := 0;
   rx_attempts := 0;
-  rx_request(true, false);
+  rx_request(true);
 end;
 
 rule "a resets"

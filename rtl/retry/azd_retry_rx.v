@@ -90,6 +90,8 @@ module azd_retry_rx (
   reg [1:0] rr_state;
   reg [AZD_SEQ_W-1:0] rr_exp;
   reg [AZD_SEQ_W-1:0] rr_id;
+  reg [AZD_SEQ_W-1:0] rr_id_lo;
+  reg rr_id_any;
   reg rr_due;
   reg rr_due_sync;
   reg [TMO_W-1:0] rr_timer;
@@ -99,13 +101,17 @@ module azd_retry_rx (
 
   // the commit stage keeps counting across a peer reset, the link restarts at zero
   reg [AZD_SEQ_W-1:0] rr_offset;
+  reg rr_peer_reset_q;
   wire [AZD_SEQ_W-1:0] rr_commit_link = cm_commit_seq - rr_offset;
 
   // beat classes
   wire rr_halt = !lm_link_up || lm_retry_freeze;
   wire rr_beat = pc_valid && !rr_halt;
   wire rr_start = rr_beat && pc_link && (pc_link_type == AZD_LTYPE_REPLAY_START);
-  wire rr_start_ours = rr_start && (pc_link_id == rr_id);
+  // a replay start answers one of the requests sent since the last halt
+  wire [AZD_SEQ_W-1:0] rr_id_ofs = pc_link_id - rr_id_lo;
+  wire [AZD_SEQ_W-1:0] rr_id_span = rr_id - rr_id_lo;
+  wire rr_start_ours = rr_start && rr_id_any && (rr_id_ofs <= rr_id_span);
   wire rr_numbered = rr_beat && !pc_link;
   wire rr_damaged = rr_numbered && (|pc_bad);
   wire rr_gap = rr_numbered && pc_seq_valid && (pc_seq != rr_exp);
@@ -210,6 +216,8 @@ module azd_retry_rx (
       rr_state <= ST_WAIT;
       rr_exp <= {AZD_SEQ_W{1'b0}};
       rr_id <= {AZD_SEQ_W{1'b0}};
+      rr_id_lo <= {AZD_SEQ_W{1'b0}};
+      rr_id_any <= 1'b0;
       rr_due <= 1'b0;
       rr_due_sync <= 1'b0;
       rr_timer <= {TMO_W{1'b0}};
@@ -217,6 +225,7 @@ module azd_retry_rx (
       rr_link_up_q <= 1'b0;
       rr_commit_q <= {AZD_SEQ_W{1'b0}};
       rr_offset <= {AZD_SEQ_W{1'b0}};
+      rr_peer_reset_q <= 1'b0;
       rr_attempts <= {ATT_W{1'b0}};
       rr_valid <= 1'b0;
       rr_seq <= {AZD_SEQ_W{1'b0}};
@@ -237,11 +246,18 @@ module azd_retry_rx (
       rr_due_sync <= rr_due_sync_nx;
       rr_halt_q <= rr_halt;
       rr_link_up_q <= lm_link_up;
-      if (lm_peer_reset) rr_offset <= cm_commit_seq;
+      // sampled a cycle late: the commit stage may first move off a partial beat
+      rr_peer_reset_q <= lm_peer_reset;
+      if (rr_peer_reset_q) rr_offset <= cm_commit_seq;
 
       // requests
       rr_req_valid <= rr_issue && !rr_give_up;
       rr_retrain   <= rr_give_up;
+      if (rr_halt) rr_id_any <= 1'b0;
+      else if (rr_issue && !rr_give_up && !rr_id_any) begin
+        rr_id_any <= 1'b1;
+        rr_id_lo  <= rr_id + 1'b1;
+      end
       if (rr_issue && !rr_give_up) begin
         rr_id <= rr_id + 1'b1;
         rr_req_id <= rr_id + 1'b1;

@@ -128,9 +128,8 @@ module azd_retry_tx (
   wire [AZD_BEAT_W-1:0] rt_ram_rd_data;
   wire [AZD_BEAT_WORDS-1:0] rt_ram_rd_ctrl;
 
-  // slot of this cycle
-  // a slot planned while the link was up is sent even if it just dropped, so the packer
-  // beat taken under the registered hold is always numbered and kept
+  // a slot planned while the link was up is sent even if the link has just dropped, so
+  // the packer beat taken under the registered hold is always numbered and kept
   wire rt_slot = map_tx_adv;
   wire rt_send_link = rt_slot && (rt_plan == PLAN_LINK);
   wire rt_send_start = rt_slot && (rt_plan == PLAN_START);
