@@ -106,8 +106,11 @@ Every covering test named below is not yet written.
      - One bit error turns an idle word's type bits into the skip code. The
        receiver dropped it and the lane slipped a word.
      - minor, retrain
-     - A skip is removed only on a full 64-bit match.
-     - lane_rx bench, top_error_soak
+     - A block is removed as a skip only when all 67 bits are within one
+       bit of a skip block. An idle word is scrambled on the wire, so one
+       error cannot bring it that close, while a skip word with one error is
+       still removed.
+     - lane_rx bench (lane_rx_r12, lane_rx_skip_bits), top_error_soak
    * - C1
      - A link beat sits between a burst's data and the word that closes it.
        With the commit point after any good control word, the data was

@@ -280,6 +280,27 @@ lm_ev_*             1      one-cycle events for counters and interrupts
 rt_retrain_req      1      eight retry attempts without progress
 ==================  =====  ==================================================
 
+Retry signals
+-------------
+
+The two retry units of one side talk over these signals. The far side's
+acknowledges, requests and REPLAY_START words reach them on the checked beat
+bus.
+
+==================  =====  ==================================================
+Signal              Width  Meaning
+==================  =====  ==================================================
+rr_req_valid        1      one-cycle pulse, send a RETRY_REQUEST or SEQ_SYNC
+                           link beat
+rr_req_sync         1      the request is SEQ_SYNC, else RETRY_REQUEST
+rr_req_seq          8      next expected number in link numbering
+rr_req_id           8      request id
+rr_retrain          1      the receive side gave up after eight attempts
+rr_attempts         4      receive attempt count
+rr_ack_seq          8      acknowledge to stamp into burst and idle words
+rt_attempts         4      larger of the two attempt counts, for LINK_STATUS
+==================  =====  ==================================================
+
 Configuration and status signals
 --------------------------------
 

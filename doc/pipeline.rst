@@ -11,33 +11,43 @@ lane map has no valid bits and advances on the registered beat enable
 Latency budgets
 ---------------
 
-The figures are budgets, in core cycles, that the RTL must meet. The
-flow-control and retry arithmetic of :doc:`flow_control` and :doc:`retry` is
-built from them.
+The budgets, in core cycles, are the plan's. The flow-control and retry
+arithmetic of :doc:`flow_control` and :doc:`retry` is built from them. The
+last column gives the latency of the RTL as its designers state it.
 
-==================  ===========================================  ======
-Unit                Span                                         Budget
-==================  ===========================================  ======
-azd_tx_queue        transfer accepted to length seen by the      2
+==================  ===========================================  ======  =======
+Unit                Span                                         Budget  RTL
+==================  ===========================================  ======  =======
+azd_tx_queue        transfer accepted to length seen by the      2       2
                     scheduler
-azd_tx_sched        ``fc_xon`` sampled to queue words out        4
-azd_burst_pack      words in to beat out                         3
-azd_retry_tx        beat in to beat out, replay buffer written   2
-azd_ctrl_stamp      beat in to stamped beat out, CRC24 filled    4
-azd_lane_map_tx     beat to lane words                           1
-azd_lane_tx         payload word to PHY word                     5
-azd_lane_rx         PHY word to descrambled word                 6
-azd_deskew          latest lane's word to beat out, plus the     3
+azd_tx_sched        ``fc_xon`` sampled to queue words out        4       2
+azd_burst_pack      words in to beat out                         3       3 to 4
+azd_retry_tx        beat in to beat out, replay buffer written   2       1
+azd_ctrl_stamp      beat in to stamped beat out, CRC24 filled    4       6
+azd_lane_map_tx     beat to lane words                           1       1
+azd_lane_tx         payload word to PHY word                     5       9 to 10
+azd_lane_rx         PHY word to descrambled word                 6       5 to 6
+azd_deskew          latest lane's word to beat out, plus the     3       3
                     skew, up to 32
-azd_rx_parse        beat in to CRC24 results                     4
-azd_retry_rx        checked beat to accepted beat                2
-azd_rx_commit       accepted beat to commit bus                  3
-azd_rx_reasm        commit bus to egress TVALID                  4
-azd_rx_reasm        commit to rows held updated                  2
-azd_fc              rows held to calendar vector                 2
-azd_fc              checked calendar word to ``fc_xon``          2
-azd_regs            APB access                                   0
-==================  ===========================================  ======
+azd_rx_parse        beat in to CRC24 results                     4       7
+azd_retry_rx        checked beat to accepted beat                2       1
+azd_rx_commit       accepted beat to commit bus                  3       4, plus
+                                                                         the wait
+                                                                         for the
+                                                                         closing
+                                                                         word
+azd_rx_reasm        commit bus to egress TVALID                  4       8
+azd_rx_reasm        commit to rows held updated                  2       2
+azd_fc              rows held to calendar vector                 2       2
+azd_fc              checked calendar word to ``fc_xon``          2       2
+azd_regs            APB access                                   0       0
+==================  ===========================================  ======  =======
+
+The stamp, lane transmitter, parser and commit stage exceed their budgets by
+11 cycles in each direction of the flow-control loop, so the D2D loop is
+about 170 cycles against the budget of 150. The thresholds of
+:doc:`flow_control` still use the budget. The commit guard keeps the pools
+from overflowing in either case.
 
 Path figures built from the unit budgets:
 

@@ -9,7 +9,9 @@ number so that the operators spread. Rows are only ever appended.
 
 run: each row is applied to a copy of the tree under build/mutants/<id> and the row's
 test is compiled and run there. A mutant is killed when the test fails or its cycle
-watchdog fires; a build error or a wall-clock time-out is not a kill.
+watchdog fires; a build error or a wall-clock time-out is not a kill. A survivor
+passes only when its last column says "equivalent" and names its proof, or carries
+one of at most two waivers with a reason.
 """
 
 import argparse
@@ -24,7 +26,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
 HEADER = ("# Deliberate test bugs: each row is a one-line fault that is applied to a copy of the\n"
           "# design, never to the product, and must make the named test fail.\n"
-          "# id\tfile\tline\tclass\toperator\told\tnew\tbench\ttest\twaiver\n")
+          "# id\tfile\tline\tclass\toperator\told\tnew\tbench\ttest\tproof or waiver\n")
 
 # operator name, pattern, replacement
 OPERATORS = [
@@ -168,6 +170,8 @@ def run(opts):
         for ident, status, waiver in pool.map(lambda r: run_row(r, opts.timeout), rows):
             if status == "killed":
                 print(f"{ident} killed")
+            elif status == "survived" and waiver.startswith("equivalent"):
+                print(f"{ident} survived, {waiver}")
             elif status == "survived" and waiver:
                 waived += 1
                 print(f"{ident} survived, waived: {waiver}")
@@ -177,7 +181,8 @@ def run(opts):
     if waived > 2:
         print(f"{waived} waivers, at most two are allowed")
         bad += 1
-    print(f"mutants: {len(rows) - bad - waived} killed, {waived} waived, {bad} not killed")
+    print(f"mutants: {len(rows) - bad - waived} killed or proved equivalent, {waived} waived, "
+          f"{bad} not killed")
     return 1 if bad else 0
 
 

@@ -1,0 +1,18 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+! python3 mutate.py M11 .
+read_slang -I rtl/include rtl/align/azd_lane_order.v rtl/align/azd_link_mgr.v azd_link_mgr_mut.v dv/formal/mutants/azd_link_mgr_miter.sv --top azd_link_mgr_miter
+prep -top azd_link_mgr_miter
+
+[files]
+dv/formal/mutants/mutate.py
+dv/mutants.tsv dv/mutants.tsv
+rtl/include rtl/include
+rtl/align/azd_lane_order.v rtl/align/azd_lane_order.v
+rtl/align/azd_link_mgr.v rtl/align/azd_link_mgr.v
+dv/formal/mutants/azd_link_mgr_miter.sv dv/formal/mutants/azd_link_mgr_miter.sv

@@ -1,0 +1,21 @@
+#!/usr/bin/env python3
+"""Write the mutated copy of one row of dv/mutants.tsv, with its module renamed <name>_mut.
+
+Run from the repository root (or a copy of its rtl/ and dv/mutants.tsv): mutate.py <id> <out-dir>
+"""
+
+import pathlib
+import re
+import sys
+
+ident, out = sys.argv[1], pathlib.Path(sys.argv[2])
+rows = [line.split("\t") for line in pathlib.Path("dv/mutants.tsv").read_text().splitlines()]
+file, number, old, new = next((r[1], int(r[2]), r[5], r[6]) for r in rows if r[0] == ident)
+path = pathlib.Path(file)
+lines = path.read_text().splitlines(keepends=True)
+if lines[number - 1].strip() != old:
+    sys.exit(f"{ident}: line {number} of {file} no longer reads: {old}")
+lines[number - 1] = lines[number - 1].replace(old, new)
+text = re.sub(rf"^module {path.stem}\b", f"module {path.stem}_mut", "".join(lines), count=1, flags=re.M)
+out.mkdir(parents=True, exist_ok=True)
+(out / f"{path.stem}_mut.v").write_text(text)
