@@ -6,9 +6,13 @@ module azd_tx_sched_chk #(
     input logic clk,
     input logic rst_n,
     input logic [11:0] bmax_b,
+    input logic [11:0] bmm_b,
+    input logic [11:0] bpm_b,
+    input logic min_en,
     input logic [WIN_W-1:0] win,
     input logic [SLOTS-1:0] xon,
     input logic [SLOTS*12-1:0] rec_bytes,
+    input logic [SLOTS-1:0] rec_end,
     input logic take_valid,
     input logic [5:0] take_slot,
     input logic [11:0] take_bytes,
@@ -47,6 +51,35 @@ module azd_tx_sched_chk #(
   a_take_within_record :
   assert property (take_valid |-> take_bytes <= rec_bytes[take_slot*12+:12]);
 
+  // the burst follows the BurstMax/BurstMin rule on the record the queue shows now, with
+  // the configuration the sizing stage sampled
+  logic [11:0] bmax_q, bmm_q, bpm_q;
+  logic min_en_q;
+  always_ff @(posedge clk) begin
+    bmax_q <= bmax_b;
+    bmm_q <= bmm_b;
+    bpm_q <= bpm_b;
+    min_en_q <= min_en;
+  end
+
+  logic [11:0] rule_rb, rule_size;
+  logic rule_re, rule_big, rule_mid;
+  always_comb begin
+    rule_rb   = rec_bytes[take_slot*12+:12];
+    rule_re   = rec_end[take_slot];
+    rule_big  = min_en_q ? rule_rb >= bpm_q : rule_rb >= bmax_q;
+    rule_mid  = min_en_q && rule_re && rule_rb > bmax_q && !rule_big;
+    rule_size = rule_big ? bmax_q : (rule_mid ? bmm_q : rule_rb);
+  end
+
+  a_take_rule :
+  assert property (take_valid |-> (rule_big || rule_re) && take_bytes == rule_size &&
+                   take_last == (rule_re && rule_rb == rule_size));
+
+  // a slot is never taken twice in a row, its record lags one take
+  a_take_held :
+  assert property (take_valid && $past(take_valid) |-> take_slot != $past(take_slot));
+
   // deficit covers every burst of a visit
   a_deficit :
   assert property (go_cur |-> def >= 14'(cur_size));
@@ -83,9 +116,13 @@ bind azd_tx_sched_engine azd_tx_sched_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .bmax_b(cfg_bmax_b),
+    .bmm_b(cfg_bmm_b),
+    .bpm_b(cfg_bpm_b),
+    .min_en(cfg_min_en),
     .win(cfg_win),
     .xon(sch_xon),
     .rec_bytes(sch_rec_bytes),
+    .rec_end(sch_rec_end),
     .take_valid(sch_take_valid),
     .take_slot(sch_take_slot),
     .take_bytes(sch_take_bytes),

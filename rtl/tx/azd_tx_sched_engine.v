@@ -90,11 +90,13 @@ module azd_tx_sched_engine (
   integer i;
   genvar gs;
 
-  // burst sizing per slot
-  wire [SLOTS-1:0] sch_sizable;
-  wire [SLOTS-1:0] sch_last;
-  wire [SLOTS-1:0] sch_elig;
-  wire [REC_W-1:0] sch_size[0:SLOTS-1];
+  // burst sizing per slot, registered from the queue records. A record only grows between
+  // takes of its own slot, so a size taken one cycle late still fits; the slot taken in
+  // the previous cycle is held out because its record does not show that take yet.
+  reg [SLOTS-1:0] sch_sizable_q;
+  reg [SLOTS-1:0] sch_last_q;
+  reg [REC_W-1:0] sch_size_q[0:SLOTS-1];
+  wire [SLOTS-1:0] sch_elig = sch_sizable_q & sch_xon;
 
   generate
     for (gs = 0; gs < SLOTS; gs = gs + 1) begin : g_size
@@ -103,10 +105,18 @@ module azd_tx_sched_engine (
       wire big = cfg_min_en ? (rb >= cfg_bpm_b) : (rb >= cfg_bmax_b);
       wire mid = cfg_min_en && re && (rb > cfg_bmax_b) && !big;
       wire rest = re && (rb != {REC_W{1'b0}}) && (rb <= cfg_bmax_b) && !big;
-      assign sch_size[gs] = big ? cfg_bmax_b : (mid ? cfg_bmm_b : rb);
-      assign sch_sizable[gs] = big | mid | rest;
-      assign sch_last[gs] = re && (rb == sch_size[gs]);
-      assign sch_elig[gs] = sch_sizable[gs] & sch_xon[gs];
+      wire [REC_W-1:0] size = big ? cfg_bmax_b : (mid ? cfg_bmm_b : rb);
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          sch_size_q[gs] <= {REC_W{1'b0}};
+          sch_sizable_q[gs] <= 1'b0;
+          sch_last_q[gs] <= 1'b0;
+        end else begin
+          sch_size_q[gs] <= size;
+          sch_sizable_q[gs] <= big | mid | rest;
+          sch_last_q[gs] <= re && (rb == size);
+        end
+      end
     end
   endgenerate
 
@@ -122,6 +132,10 @@ module azd_tx_sched_engine (
   reg [WIN_W-1:0] sch_infl_q[0:SLOTS-1];
   reg [DEF_W-1:0] sch_dfc_q[0:SLOTS-1];
   reg [DEF_W-1:0] sch_dq_q[0:SLOTS-1];
+  reg sch_held_v_q;
+  reg [SLOT_W-1:0] sch_held_slot_q;
+  reg [1:0] sch_fill_v_q;
+  reg [SLOT_W-1:0] sch_fill_slot_q[0:1];
 
   // ring search state
   reg [SLOT_W-1:0] sch_srch_q;
@@ -194,7 +208,6 @@ module azd_tx_sched_engine (
   wire [SLOT_W-1:0] sch_fs = sch_find_stay[SLOT_W-1:0];
   wire [SLOT_W-1:0] sch_fy = sch_find_yield[SLOT_W-1:0];
   wire [SLOT_W-1:0] sch_fd = sch_find_done[SLOT_W-1:0];
-  wire [DEF_W-1:0] sch_def_stay = sch_got_q[sch_fs] ? sch_dfc_q[sch_fs] : sch_dq_q[sch_fs];
   wire [DEF_W-1:0] sch_def_done = sch_got_q[sch_fd] ? sch_dfc_q[sch_fd] : sch_dq_q[sch_fd];
   wire [DEF_W-1:0] sch_def_wrap = sch_dq_q[sch_find_wrap[SLOT_W-1:0]];
 
@@ -202,14 +215,18 @@ module azd_tx_sched_engine (
   wire sch_no_cand = ~sch_cand_v_q;
 
   // current and next slot views
-  wire [REC_W-1:0] sch_cur_size = sch_size[sch_cur_q];
-  wire [REC_W-1:0] sch_nxt_size = sch_size[sch_cand_q];
+  wire [REC_W-1:0] sch_cur_size = sch_size_q[sch_cur_q];
+  wire [REC_W-1:0] sch_nxt_size = sch_size_q[sch_cand_q];
+  wire sch_cur_last = sch_last_q[sch_cur_q];
+  wire sch_nxt_last = sch_last_q[sch_cand_q];
   wire [BW_W-1:0] sch_cur_w = sch_cur_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_cur_size[2:0]};
   wire [BW_W-1:0] sch_nxt_w = sch_nxt_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_nxt_size[2:0]};
 
-  wire sch_cur_ok = sch_act_q && sch_elig[sch_cur_q] &&
+  wire sch_cur_held = sch_act_q && sch_held_v_q && (sch_held_slot_q == sch_cur_q);
+  wire sch_nxt_held = sch_held_v_q && (sch_held_slot_q == sch_cand_q);
+  wire sch_cur_ok = sch_act_q && !sch_cur_held && sch_elig[sch_cur_q] &&
       (sch_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_cur_size});
-  wire sch_nxt_ok = sch_cand_ok && sch_elig[sch_cand_q] &&
+  wire sch_nxt_ok = sch_cand_ok && !sch_nxt_held && sch_elig[sch_cand_q] &&
       (sch_cand_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size});
 
   wire sch_cred_ok = sch_cred_q != {CRED_W{1'b0}};
@@ -231,19 +248,24 @@ module azd_tx_sched_engine (
 
   wire sch_in_cont = sch_cont_q != {BW_W{1'b0}};
   // a channel held by its own window yields to the next candidate and keeps its deficit
-  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont;
+  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_held;
   wire sch_cur_yield = sch_act_q & sch_cur_ok & ~sch_in_cont & ~sch_cur_win;
   wire sch_go_cont = sch_in_cont & sch_cred_ok;
   wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cred_ok & sch_cur_room;
   wire sch_nxt_go = sch_nxt_ok & sch_cred_ok & sch_nxt_room;
   wire sch_switch = ~sch_in_cont & sch_cand_ok & (sch_cur_done | ~sch_act_q | (sch_cur_yield & sch_nxt_go));
   wire sch_go_nxt = sch_switch & sch_nxt_go;
-  wire sch_go_new = sch_go_cur | sch_go_nxt;
+  // while the current slot is held after its own burst, the candidate fills the cycle
+  // from its own deficit and the visit stays where it is
+  wire sch_go_fill = ~sch_in_cont & sch_cur_held & sch_nxt_go;
+  wire sch_use_nxt = sch_go_nxt | sch_go_fill;
+  wire sch_go_new = sch_go_cur | sch_use_nxt;
+  wire [DEF_W-1:0] sch_fill_def = sch_cand_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size};
 
-  wire [SLOT_W-1:0] sch_new_slot = sch_go_nxt ? sch_cand_q : sch_cur_q;
-  wire [REC_W-1:0] sch_new_size = sch_go_nxt ? sch_nxt_size : sch_cur_size;
-  wire [BW_W-1:0] sch_new_w = sch_go_nxt ? sch_nxt_w : sch_cur_w;
-  wire sch_new_last = sch_last[sch_new_slot];
+  wire [SLOT_W-1:0] sch_new_slot = sch_use_nxt ? sch_cand_q : sch_cur_q;
+  wire [REC_W-1:0] sch_new_size = sch_use_nxt ? sch_nxt_size : sch_cur_size;
+  wire [BW_W-1:0] sch_new_w = sch_use_nxt ? sch_nxt_w : sch_cur_w;
+  wire sch_new_last = sch_use_nxt ? sch_nxt_last : sch_cur_last;
   wire sch_new_multi = sch_new_w > BEAT_BW;
 
   // round barrier between the two engines
@@ -266,6 +288,13 @@ module azd_tx_sched_engine (
   // the deficit carries over only when the next burst did not fit; a drained, waiting
   // or stopped channel starts its next visit from zero
   wire [DEF_W-1:0] sch_def_wb = sch_elig[sch_cur_q] ? sch_def_q : {DEF_W{1'b0}};
+
+  // a filled slot keeps its deficit outside a visit; clear it once its record, fresh two
+  // cycles after the fill, shows it drained or stopped
+  wire sch_fill_clr = sch_fill_v_q[1] && !sch_elig[sch_fill_slot_q[1]] &&
+      !(sch_act_q && (sch_cur_q == sch_fill_slot_q[1]));
+  wire [DEF_W-1:0] sch_def_stay = (sch_go_fill && (sch_fs == sch_cand_q)) ? sch_fill_def :
+      (sch_got_q[sch_fs] ? sch_dfc_q[sch_fs] : sch_dq_q[sch_fs]);
   wire [DEF_W-1:0] sch_def_yield = (sch_act_q && (sch_fy == sch_cur_q)) ? sch_def_wb :
       (sch_got_q[sch_fy] ? sch_dfc_q[sch_fy] : sch_dq_q[sch_fy]);
 
@@ -287,8 +316,22 @@ module azd_tx_sched_engine (
       sch_round <= {RND_W{1'b0}};
       sch_fin_q <= {SLOTS{1'b0}};
       sch_got_q <= {SLOTS{1'b0}};
+      sch_held_v_q <= 1'b0;
+      sch_held_slot_q <= {SLOT_W{1'b0}};
+      sch_fill_v_q <= 2'b00;
+      sch_fill_slot_q[0] <= {SLOT_W{1'b0}};
+      sch_fill_slot_q[1] <= {SLOT_W{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) sch_dfc_q[i] <= {DEF_W{1'b0}};
     end else begin
+      // hold-out of the slot just taken
+      sch_held_v_q <= sch_go_new;
+      sch_held_slot_q <= sch_new_slot;
+      sch_fill_v_q <= {sch_fill_v_q[0], sch_go_fill};
+      sch_fill_slot_q[0] <= sch_cand_q;
+      sch_fill_slot_q[1] <= sch_fill_slot_q[0];
+      if (sch_fill_clr) sch_dfc_q[sch_fill_slot_q[1]] <= {DEF_W{1'b0}};
+      if (sch_go_fill) sch_dfc_q[sch_cand_q] <= sch_fill_def;
+
       // visit bookkeeping
       if (sch_switch) begin
         if (sch_act_q) sch_dfc_q[sch_cur_q] <= sch_def_wb;
@@ -329,10 +372,10 @@ module azd_tx_sched_engine (
         sch_got_q <= {SLOTS{1'b0}};
       end else begin
         sch_fin_q <= sch_fin_q | (sch_cur_done ? sch_cur_1h : {SLOTS{1'b0}});
-        sch_got_q <= sch_got_q | (sch_switch ? sch_cand_1h : {SLOTS{1'b0}});
+        sch_got_q <= sch_got_q | ((sch_switch | sch_go_fill) ? sch_cand_1h : {SLOTS{1'b0}});
       end
       if (sch_wrap) sch_round <= sch_round + 1'b1;
-      sch_wb_q <= sch_cur_done | (sch_switch & sch_act_q);
+      sch_wb_q <= sch_cur_done | (sch_switch & sch_act_q) | sch_go_fill | sch_fill_clr;
 
       // burst continuation
       if (sch_go_new) begin
