@@ -105,7 +105,8 @@ LIVE, and the first beat forwarded after a replay carries ``rr_resume``.
 State    Meaning
 =======  ===================================================================
 LIVE     the commit stage is running and the count is right
-SETTLE   an abort was sent, and the final commit point is awaited
+SETTLE   an abort was sent, and the final commit point is awaited; the
+         retry timeout moves it to WAIT if no rollback comes
 WAIT     the commit stage has stopped, a request is pending or outstanding
 DISCARD  a REPLAY_START was accepted, beats below the commit point are
          being counted and dropped
@@ -169,8 +170,9 @@ Timeouts and attempts
 ======================  ========================  ==========================
 Timer                   Runs                      On expiry
 ======================  ========================  ==========================
-retry timeout           in WAIT and DISCARD,      RETRY_REQUEST with a new
-(RETRY_TIMEOUT)         restarted by every        id
+retry timeout           in SETTLE, WAIT and       RETRY_REQUEST with a new
+(RETRY_TIMEOUT)         DISCARD, restarted by     id
+                        every
                         request, accepted
                         REPLAY_START and
                         discarded beat
@@ -356,6 +358,10 @@ and dropped beat 0 of the new epoch
 unit test: a retry timeout shorter      the answer to any request since the     retry_stale
 than the round trip made every answer   last halt is accepted
 stale, and nothing progressed
+unit test: a resumed beat lost by a     the retry timeout also runs in SETTLE   retry_resume_loss
+stopped commit stage left the receiver
+in SETTLE for good, and the far
+transmitter replayed forever
 ======================================  ======================================  ===================
 
 The pipeline model also showed that a replayed beat must be planned only

@@ -72,6 +72,7 @@ module azd_link_mgr (
   localparam [ST_W-1:0] ST_DEGRADE = 4'd5;
   localparam [ST_W-1:0] ST_ALOSS = 4'd6;
   localparam [ST_W-1:0] ST_RETRAIN = 4'd7;
+  localparam integer DOWN_W = 6;
   localparam [ST_W-1:0] ST_FAIL = 4'd8;
 
   input wire clk;
@@ -179,6 +180,14 @@ module azd_link_mgr (
 
   wire lm_enter_lock;
   reg lm_peer_reset_pend;
+  reg [DOWN_W-1:0] lm_down_cnt;
+  wire lm_down_long = (lm_down_cnt == {DOWN_W{1'b1}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lm_down_cnt <= {DOWN_W{1'b0}};
+    else if (lm_link_up) lm_down_cnt <= {DOWN_W{1'b0}};
+    else if (!lm_down_long) lm_down_cnt <= lm_down_cnt + 1'b1;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,10 +203,10 @@ module azd_link_mgr (
       lm_peer_reset_pend <= 1'b0;
       lm_peer_reset <= 1'b0;
     end else begin
-      // the peer reset is reported only once the link is down, so the retry units never see
-      // the new epoch while beats of the old one are still being accepted
-      lm_peer_reset <= lm_peer_reset_pend && !lm_link_up;
-      if (lm_peer_reset_pend && !lm_link_up) lm_peer_reset_pend <= 1'b0;
+      // the peer reset is reported only once the link has been down for longer than the
+      // receive pipeline, so no beat of the old epoch is still on its way to the commit stage
+      lm_peer_reset <= lm_peer_reset_pend && lm_down_long;
+      if (lm_peer_reset_pend && lm_down_long) lm_peer_reset_pend <= 1'b0;
       if (lm_cap) begin
         lm_peer_v <= 1'b1;
         lm_peer_state <= lm_cap_state;

@@ -122,9 +122,10 @@ module azd_retry_rx (
   wire rr_counted = rr_issue && !rr_due_sync;
   wire rr_give_up = rr_counted && rr_exhausted;
 
-  // retry timeout while waiting for or discarding a replay
-  wire rr_timer_run = ((rr_state == ST_WAIT) || (rr_state == ST_DISCARD)) && !rr_due && !rr_halt &&
-      (reg_retry_timeout != {TMO_W{1'b0}});
+  // retry timeout while waiting for or discarding a replay, and in SETTLE because the commit stage
+  // gives no rollback for an abort that reaches it while it is already stopped
+  wire rr_timer_run = ((((rr_state == ST_WAIT) || (rr_state == ST_DISCARD)) && !rr_due) ||
+      (rr_state == ST_SETTLE)) && !rr_halt && (reg_retry_timeout != {TMO_W{1'b0}});
   wire rr_timer_hit = rr_timer_run && (rr_timer == reg_retry_timeout);
 
   // state transitions
@@ -205,8 +206,8 @@ module azd_retry_rx (
     end
     if (rr_timer_hit && !rr_timer_clr) begin
       rr_state_nx = ST_WAIT;
+      rr_due_sync_nx = rr_due_nx && rr_due_sync_nx;
       rr_due_nx = 1'b1;
-      rr_due_sync_nx = 1'b0;
     end
     if (rr_issue) rr_due_nx = 1'b0;
   end

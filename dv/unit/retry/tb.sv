@@ -29,6 +29,8 @@ module retry_end #(
   int max_run = 40;
   int empty_pct = 5;
   int guard_rate = 0;
+  int resume_loss = 0;  // resumed beats lost per 1000
+  int unsigned resumes_lost = 0;
   int cm_lat = 3;
   logic [7:0] unack_limit = 8'd160;
   logic [15:0] retry_timeout = 16'd400;
@@ -319,6 +321,13 @@ module retry_end #(
       while (cm_pipe.size() > cm_lat) begin
         b = cm_pipe.pop_front();
         if (b.roll && cm_live) cm_roll();
+        // a lost resumed beat leaves the stage stopped, so the next abort gets no rollback
+        if (b.v && b.resume && !cm_live && resume_loss != 0 && $urandom_range(
+                999
+            ) < resume_loss) begin
+          resumes_lost++;
+          continue;
+        end
         if (b.v && b.resume) begin
           if (b.seq != cs || b.first != cp)
             fail($sformatf("resume at %0d.%0d, commit point %0d.%0d", b.seq, b.first, cs, cp));
@@ -667,6 +676,10 @@ module tb;
         u_a.guard_rate = v;
         u_b.guard_rate = v;
       end
+      if ($value$plusargs("resume_loss=%d", v)) begin
+        u_a.resume_loss = v;
+        u_b.resume_loss = v;
+      end
       if ($value$plusargs("cm_lat=%d", v)) begin
         u_a.cm_lat = v;
         u_b.cm_lat = v;
@@ -735,7 +748,8 @@ module tb;
              replays[0], replays[1], ack_timeouts[0], ack_timeouts[1], retrains, retrain_reqs);
     $display("stale starts %0d, early answers %0d, damaged in discard %0d, restarts %0d",
              stale_starts, early_answers, discard_damaged, restarts);
-    $display("mid-beat resumes %0d", u_a.resumes_mid + u_b.resumes_mid);
+    $display("mid-beat resumes %0d, lost resumes %0d", u_a.resumes_mid + u_b.resumes_mid,
+             u_a.resumes_lost + u_b.resumes_lost);
 
     // each test must have met its case
     if (delivered[0] < 1000 || delivered[1] < 1000) fail("too little traffic");
@@ -748,6 +762,7 @@ module tb;
     if (test == "discard" && discard_damaged == 0) fail("no damaged beat while discarding");
     if (test == "restart" && restarts == 0) fail("no replay restart");
     if (test == "attempts" && retrain_reqs == 0) fail("no retrain request");
+    if (test == "resume_loss" && (u_a.resumes_lost + u_b.resumes_lost) == 0) fail("no lost resume");
     if (freeze_reqs != 0) fail("retrain requested during a freeze");
     $display("TEST PASSED");
     $finish;
