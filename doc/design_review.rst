@@ -6,7 +6,8 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan.
-Every covering test named below is not yet written.
+A covering test marked as not yet written is in the plan of
+:doc:`verification` but not yet in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +56,7 @@ Every covering test named below is not yet written.
      - Calendar age rule: every flow-controlled channel is XOFF after
        CAL_TIMEOUT without a good round or while the own receiver is not
        aligned.
-     - top_reverse_stuck_stall, top_c2c_reset_domains
+     - top_reverse_stuck_stall (not yet written), top_c2c_reset_domains (not yet written)
    * - R6
      - A pool sits just below its threshold when an error stops commits. The
        transmitter keeps sending, and after the replay about 200 beats
@@ -71,7 +72,7 @@ Every covering test named below is not yet written.
      - loss, wrong data
      - Only a changed reset epoch is a peer reset, and both sides exchange
        their next expected numbers after every bring-up.
-     - top_eight_failures, top_reset_side
+     - top_eight_failures (not yet written), top_reset_side
    * - R8
      - C2C, a bit error in the second burst word of a packet interleaved with
        another channel. 192 bytes of an unknown channel were dropped, and the
@@ -79,20 +80,20 @@ Every covering test named below is not yet written.
      - undetected corruption
      - A C2C error closes every open packet with the flag, and bursts that
        do not fit the open or closed state start or close flagged packets.
-     - top_c2c_errors
+     - top_c2c_errors (not yet written)
    * - R9
      - C2C with a stalled sink. At one out-of-band bit per clock the loop was
        longer than the pool.
      - overflow
      - Two bits per FC_CLK period, and C2C thresholds from their own loop.
-     - top_c2c_sink_stall
+     - top_c2c_sink_stall (not yet written)
    * - R10
      - Two BurstMax visits are read in one cycle, and a doorbell arriving a
        cycle later waited behind both and the read pipeline.
      - target missed
      - The doorbell bypasses the read pipeline and goes at the packer's next
        burst boundary.
-     - top_msg_latency
+     - top_msg_latency (not yet written)
    * - R11
      - A lane sticks. Every beat fails until the map changes, eight attempts
        ran out within half a metaframe, and a full retrain overtook the
@@ -101,7 +102,7 @@ Every covering test named below is not yet written.
      - The attempt count and both timeouts freeze while a lane is unhealthy
        or a map change is pending. Healthy lanes are never relocked by a
        degrade.
-     - top_lane_stuck, top_lane_stuck_replay
+     - top_lane_stuck, top_lane_stuck_replay (not yet written)
    * - R12
      - One bit error turns an idle word's type bits into the skip code. The
        receiver dropped it and the lane slipped a word.
@@ -118,7 +119,8 @@ Every covering test named below is not yet written.
      - wrong data
      - Data commits only at the next good burst or idle word. Link words
        never move the commit point.
-     - top_commit_link_word
+     - parse bench (link beats between data beats), top_commit_link_word
+       (not yet written)
    * - C2
      - C2C, a burst word with SOP fails CRC24 and its whole packet follows.
        The rules of R8 cannot name its channel, and the packet vanished with
@@ -126,7 +128,7 @@ Every covering test named below is not yet written.
      - undetected loss
      - Burst and idle words repeat the channel of the burst they close in
        the acknowledge field, and that data is delivered flagged.
-     - top_c2c_channel_repeat
+     - top_c2c_channel_repeat (not yet written)
    * - C3
      - A side is reset and comes back with the same epoch it sent before,
        since it cannot remember it. The far side saw no change and kept the
@@ -142,7 +144,7 @@ Every covering test named below is not yet written.
      - Requests carry the far side's epoch. On a new epoch the unissued ones
        are dropped, and the issued ones finish with their responses
        discarded.
-     - top_peer_reset_axi
+     - top_peer_reset_axi (not yet written)
    * - C5
      - The headroom was the larger of the loop and the unacknowledged limit.
        After a replay commits the whole window, the XOFF it raises still
@@ -156,4 +158,4 @@ Every covering test named below is not yet written.
      - loss
      - The commit bus carries three segments, and reassembly appends three
        bursts per beat and slice.
-     - top_three_commits
+     - top_three_commits, tx_sched bench (tx_three_close), parse bench

@@ -1,0 +1,315 @@
+module azd_phy_model
+  import azd_tb_pkg::*;
+#(
+    parameter int LANES = 16,
+    parameter string NAME = "phy"
+) (
+    input logic clk,
+    input logic [LANES*64-1:0] tx_data,
+    output logic [LANES*64-1:0] rx_data,
+    output logic [LANES-1:0] rx_lock
+);
+
+
+  localparam int BufW = 4096;
+  localparam int RetimerNetMax = 4;
+  localparam int BaseBits = 256 + 67 * RetimerNetMax;
+  localparam int StuckNone = 0;
+  localparam int StuckZero = 1;
+  localparam int StuckOne = 2;
+
+  // delay line per lane, oldest bit at position count-1
+  bit [BufW-1:0] delay_buf[LANES];
+  int delay_count[LANES];
+  int skew_blocks[LANES];
+
+  // retimer per lane
+  bit [255:0] rt_buf[LANES];
+  int rt_count[LANES];
+  bit rt_enable[LANES];
+  bit rt_locked[LANES];
+  int rt_good[LANES];
+  int rt_bad[LANES];
+  int rt_window[LANES];
+  int rt_net[LANES];
+  int rt_insert_permille;
+  int rt_delete_permille;
+  int rt_inserted[LANES];
+  int rt_deleted[LANES];
+
+  // targeted flips on house control or data blocks
+  int target_left[LANES];
+  int target_skip[LANES];
+  int target_bit[LANES];
+  bit [1:0] target_header[LANES];
+
+  // impairments
+  real error_rate[LANES];
+  longint unsigned next_error[LANES];
+  longint unsigned bit_pos[LANES];
+  int burst_left[LANES];
+  bit burst_first[LANES];
+  int stuck[LANES];
+  int lock_drop[LANES];
+  bit lock_down[LANES];
+  longint unsigned flips[LANES];
+
+  initial begin
+    for (int l = 0; l < LANES; l++) begin
+      delay_buf[l] = '0;
+      delay_count[l] = BaseBits;
+      skew_blocks[l] = 0;
+      rt_buf[l] = '0;
+      rt_count[l] = 0;
+      rt_enable[l] = 0;
+      rt_locked[l] = 0;
+      rt_good[l] = 0;
+      rt_bad[l] = 0;
+      rt_window[l] = 0;
+      rt_net[l] = 0;
+      rt_inserted[l] = 0;
+      rt_deleted[l] = 0;
+      target_left[l] = 0;
+      target_skip[l] = 0;
+      target_bit[l] = 0;
+      target_header[l] = AZD_FRM_CTRL;
+      error_rate[l] = 0.0;
+      next_error[l] = 0;
+      bit_pos[l] = 0;
+      burst_left[l] = 0;
+      burst_first[l] = 0;
+      stuck[l] = StuckNone;
+      lock_drop[l] = 0;
+      lock_down[l] = 0;
+      flips[l] = 0;
+    end
+    rt_insert_permille = 0;
+    rt_delete_permille = 0;
+    rx_data = '0;
+    rx_lock = '1;
+  end
+
+  // configuration
+
+  function automatic longint unsigned error_gap(real rate);
+    real u;
+    u = (real'($urandom) + 1.0) / 4294967297.0;
+    return longint'(-$ln(u) / rate) + 1;
+  endfunction
+
+  function automatic void set_skew(int lane, int blocks);
+    slip_bits(lane, 67 * (skew_blocks[lane] - blocks));
+    skew_blocks[lane] = blocks;
+  endfunction
+
+  // positive removes bits from the stream, negative inserts random bits
+  function automatic void slip_bits(int lane, int bits);
+    if (bits > 0) begin
+      if (delay_count[lane] - bits < 64)
+        $fatal(1, "TEST FAILED: %s lane %0d slip past the delay line", NAME, lane);
+      delay_count[lane] -= bits;
+    end else begin
+      for (int i = 0; i < -bits; i++) begin
+        delay_buf[lane][delay_count[lane]] = 1'($urandom);
+        delay_count[lane]++;
+      end
+      if (delay_count[lane] > BufW - 256)
+        $fatal(1, "TEST FAILED: %s lane %0d delay line overflow", NAME, lane);
+    end
+  endfunction
+
+  function automatic void slip_blocks(int lane, int blocks);
+    slip_bits(lane, 67 * blocks);
+  endfunction
+
+  function automatic void set_error_rate(int lane, real rate);
+    error_rate[lane] = rate;
+    if (rate > 0.0) next_error[lane] = bit_pos[lane] + error_gap(rate);
+  endfunction
+
+  function automatic void set_error_rate_all(real rate);
+    for (int l = 0; l < LANES; l++) set_error_rate(l, rate);
+  endfunction
+
+  function automatic void burst_error(int lane, int bits);
+    burst_left[lane]  = bits;
+    burst_first[lane] = 1;
+  endfunction
+
+  function automatic void stick(int lane, int value);
+    stuck[lane] = value ? StuckOne : StuckZero;
+  endfunction
+
+  function automatic void unstick(int lane);
+    stuck[lane] = StuckNone;
+  endfunction
+
+  function automatic void drop_lock(int lane, int cycles);
+    lock_drop[lane] = cycles;
+  endfunction
+
+  function automatic void set_lock(int lane, bit up);
+    lock_down[lane] = !up;
+  endfunction
+
+  function automatic void retimer(int lane, bit enable);
+    rt_enable[lane] = enable;
+  endfunction
+
+  function automatic void retimer_all(bit enable, int insert_permille, int delete_permille);
+    for (int l = 0; l < LANES; l++) rt_enable[l] = enable;
+    rt_insert_permille = insert_permille;
+    rt_delete_permille = delete_permille;
+  endfunction
+
+  // flip bit position of the (skip+1)-th following block with that header
+  function automatic void flip_block_bit(int lane, bit [1:0] header, int skip, int position);
+    target_header[lane] = header;
+    target_skip[lane] = skip;
+    target_bit[lane] = position;
+    target_left[lane] = 1;
+  endfunction
+
+  function automatic longint unsigned total_flips();
+    longint unsigned total = 0;
+    for (int l = 0; l < LANES; l++) total += flips[l];
+    return total;
+  endfunction
+
+  function automatic int latency_bits(int lane);
+    return delay_count[lane] + rt_count[lane];
+  endfunction
+
+  // lane stream
+
+  function automatic void push_delay(int lane, bit [66:0] block, int bits);
+    delay_buf[lane] = (delay_buf[lane] << bits) | BufW'(block);
+    delay_count[lane] += bits;
+  endfunction
+
+  function automatic bit is_framing_raw(bit [63:0] payload);
+    return payload == AZD_SYNC_WORD || payload == AZD_SKIP_WORD ||
+        payload[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM;
+  endfunction
+
+  function automatic void retime(int lane, bit [63:0] word);
+    bit [66:0] block;
+    bit [63:0] payload;
+    bit valid;
+    bit skip;
+    int pick;
+    rt_buf[lane] = (rt_buf[lane] << 64) | 256'(word);
+    rt_count[lane] += 64;
+    while (rt_count[lane] >= 67) begin
+      block = rt_buf[lane][rt_count[lane]-1-:67];
+      valid = block[65:64] == AZD_FRM_DATA || block[65:64] == AZD_FRM_CTRL;
+      if (!rt_locked[lane]) begin
+        if (valid) begin
+          rt_count[lane] -= 67;
+          push_delay(lane, block, 67);
+          rt_good[lane]++;
+          if (rt_good[lane] >= AZD_BLK_LOCK_GOOD) begin
+            rt_locked[lane] = 1;
+            rt_bad[lane] = 0;
+            rt_window[lane] = 0;
+          end
+        end else begin
+          rt_count[lane] -= 1;
+          push_delay(lane, 67'(block[66]), 1);
+          rt_good[lane] = 0;
+        end
+        continue;
+      end
+      rt_count[lane] -= 67;
+      rt_window[lane]++;
+      if (!valid) rt_bad[lane]++;
+      if (rt_bad[lane] >= AZD_BLK_UNLOCK_BAD) begin
+        rt_locked[lane] = 0;
+        rt_good[lane]   = 0;
+      end else if (rt_window[lane] >= AZD_BLK_UNLOCK_WINDOW) begin
+        rt_window[lane] = 0;
+        rt_bad[lane] = 0;
+      end
+      payload = block[66] ? ~block[63:0] : block[63:0];
+      skip = block[65:64] == AZD_FRM_CTRL && payload == AZD_SKIP_WORD;
+
+      // skip deletion and insertion
+      pick = int'($urandom_range(999));
+      if (skip && pick < rt_delete_permille && rt_net[lane] > -RetimerNetMax) begin
+        rt_net[lane]--;
+        rt_deleted[lane]++;
+        continue;
+      end
+
+      // targeted flip
+      if (target_left[lane] > 0 && block[65:64] == target_header[lane] &&
+          !(block[65:64] == AZD_FRM_CTRL && is_framing_raw(
+              payload
+          ))) begin
+        if (target_skip[lane] > 0) target_skip[lane]--;
+        else begin
+          block[target_bit[lane]] ^= 1'b1;
+          target_left[lane]--;
+          flips[lane]++;
+        end
+      end
+
+      push_delay(lane, block, 67);
+      if (skip && pick >= rt_delete_permille && pick < rt_delete_permille + rt_insert_permille &&
+          rt_net[lane] < RetimerNetMax) begin
+        push_delay(lane, block, 67);
+        rt_net[lane]++;
+        rt_inserted[lane]++;
+      end
+    end
+  endfunction
+
+  function automatic bit [63:0] impair(int lane, bit [63:0] word);
+    if (stuck[lane] == StuckZero) word = '0;
+    else if (stuck[lane] == StuckOne) word = '1;
+    if (lock_drop[lane] > 0 || lock_down[lane]) word = {$urandom, $urandom};
+    if (error_rate[lane] > 0.0) begin
+      while (next_error[lane] < bit_pos[lane] + 64) begin
+        word[63-int'(next_error[lane]-bit_pos[lane])] ^= 1'b1;
+        flips[lane]++;
+        next_error[lane] += error_gap(error_rate[lane]);
+      end
+    end
+    for (int i = 63; i >= 0 && burst_left[lane] > 0; i--) begin
+      if (burst_first[lane] || burst_left[lane] == 1 || $urandom_range(1) == 1) begin
+        word[i] ^= 1'b1;
+        flips[lane]++;
+      end
+      burst_first[lane] = 0;
+      burst_left[lane]--;
+    end
+    bit_pos[lane] += 64;
+    return word;
+  endfunction
+
+  // a variable bound keeps the per-lane body rolled in the generated model
+  int lane_count_var = LANES;
+
+  always @(posedge clk) begin
+    bit [63:0] word;
+    for (int l = 0; l < lane_count_var; l++) begin
+      word = tx_data[l*64+:64];
+      if (rt_enable[l]) retime(l, word);
+      else push_delay(l, 67'(word), 64);
+      if (delay_count[l] < 64 || delay_count[l] > BufW)
+        $fatal(
+            1,
+            "TEST FAILED: %s lane %0d delay line out of range (%0d bits)",
+            NAME,
+            l,
+            delay_count[l]
+        );
+      word = delay_buf[l][delay_count[l]-1-:64];
+      delay_count[l] -= 64;
+      rx_data[l*64+:64] <= impair(l, word);
+      rx_lock[l] <= lock_drop[l] == 0 && !lock_down[l];
+      if (lock_drop[l] > 0) lock_drop[l]--;
+    end
+  end
+
+endmodule
