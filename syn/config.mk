@@ -1,0 +1,53 @@
+# OpenROAD flow configuration for ASAP7. DESIGN_NAME picks the block (the
+# top of either build or a single unit), SYN_FILES the sources.
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= azd_d2d_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export WORK_HOME ?= $(REPO_DIR)/build/syn
+export TMPDIR = /tmp
+
+# sources
+SYN_FILELIST ?= $(if $(filter azd_d2d_top,$(DESIGN_NAME)),$(REPO_DIR)/rtl/d2d.f,$(if $(filter azd_c2c_top,$(DESIGN_NAME)),$(REPO_DIR)/rtl/c2c.f))
+SYN_FILES ?= $(if $(SYN_FILELIST),$(addprefix $(REPO_DIR)/,$(shell cat $(SYN_FILELIST))),$(filter-out $(REPO_DIR)/rtl/top/%,$(wildcard $(REPO_DIR)/rtl/*/*.v)))
+export VERILOG_FILES = $(SYN_FILES)
+export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
+export VERILOG_DEFINES = -D AZD_ASAP7_MACROS
+export VERILOG_TOP_PARAMS ?=
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export SYNTH_MEMORY_MAX_BITS = 4096
+
+# the tops keep units above SYNTH_MINIMUM_KEEP_SIZE as modules, so that each
+# is mapped on its own rather than as one netlist of several hundred
+# thousand cells
+ifneq ($(filter azd_d2d_top azd_c2c_top,$(DESIGN_NAME)),)
+export SYNTH_HIERARCHICAL = 1
+endif
+
+# ram macros used by the wrappers
+SYN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_256x32 \
+  fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SYN_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners: optimize at the slow corner, sign off at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
