@@ -131,4 +131,6 @@ fails, with its reason.
   until its sink resumes.
 - Counters 19 to 21 count cycles, so two packets in one cycle count once.
 - The packer is 162,000 cells in standalone synthesis.
-- Mutant M02 is waived: its equivalence proof did not finish (dv/mutants.tsv).
+- Mutant M02 is waived: its equivalence proof did not finish. Mutants M21
+  (commit stage) and M25 (scheduler) survive every test of their benches and
+  have neither a killing test nor a proof yet (dv/mutants.tsv).
