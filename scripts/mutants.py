@@ -130,7 +130,11 @@ def run_row(row, timeout):
     lines = target.read_text().splitlines(keepends=True)
     number = int(line)
     if number > len(lines) or lines[number - 1].strip() != old:
-        return ident, "line gone", waiver
+        # a line that moved is followed when its text stands exactly once in the file
+        found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+        if len(found) != 1:
+            return ident, "line gone", waiver
+        number = found[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + new + "\n"
     target.write_text("".join(lines))
@@ -176,10 +180,10 @@ def run(opts):
                 print(f"{ident} survived, {waiver}")
             elif status == "survived" and waiver.startswith("open"):
                 known += 1
-                print(f"{ident} survived, listed as a known issue: {waiver}")
+                print(f"{ident} survived, listed as a known issue, {waiver}")
             elif status == "survived" and waiver:
                 waived += 1
-                print(f"{ident} survived, waived: {waiver}")
+                print(f"{ident} survived, {waiver}")
             else:
                 bad += 1
                 print(f"{ident} {status}")
