@@ -13,7 +13,7 @@ Latency budgets
 
 The budgets, in core cycles, are the plan's. The flow-control and retry
 arithmetic of :doc:`flow_control` and :doc:`retry` is built from them. The
-last column gives the latency of the RTL as its designers state it.
+last column gives the latency of the RTL.
 
 ==================  ===========================================  ======  =======
 Unit                Span                                         Budget  RTL

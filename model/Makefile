@@ -1,4 +1,4 @@
-# rumur checks of the link retry protocol; each verifier must report no error
+# rumur checks of the link retry protocol; each model must report no error
 
 BUILD ?= ../build/model
 THREADS ?= $(shell nproc)
