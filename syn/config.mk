@@ -17,6 +17,13 @@ export VERILOG_FILES = $(SYN_FILES)
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl/include
 export VERILOG_DEFINES = -D AZD_ASAP7_MACROS
 export VERILOG_TOP_PARAMS ?=
+
+# reduced sizes for layout: the deskew is laid out at the C2C width of
+# 8 lanes (16 register-file macros)
+ifeq ($(FLOW_VARIANT)$(DESIGN_NAME),pnrazd_deskew)
+export VERILOG_TOP_PARAMS = LANES 8
+endif
+
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # synthesis
@@ -51,3 +58,7 @@ export CORE_ASPECT_RATIO ?= 1
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
+
+# units with wide buses have more pins than one layer per side holds
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7

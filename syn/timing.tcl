@@ -4,11 +4,34 @@ file delete $report
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# resets are not buffered before placement, so only data pins are timed
+# reset trees are not buffered before placement, so recovery checks and
+# reset-to-data paths are left to the placed flow; the synchronizers and the
+# inverters and buffers that mapping put on their trees are taken out of the
+# timing graph so that the slew of one unbuffered net does not reach data paths
 set_false_path -to [all_registers -async_pins]
+set reset_tree [get_cells -quiet -hierarchical *rst_chain*]
+set level $reset_tree
+while {[llength $level] > 0} {
+  set next {}
+  foreach cell $level {
+    foreach driver [get_pins -of_objects $cell -filter "direction == output"] {
+      foreach load [get_pins -of_objects [get_nets -of_objects $driver] -filter "direction == input"] {
+        set load_cell [get_cells -of_objects $load]
+        if {[regexp {^(BUF|INV)} [get_property [get_lib_cells -of_objects $load_cell] name]]} {
+          lappend next $load_cell
+        }
+      }
+    }
+  }
+  lappend reset_tree {*}$next
+  set level $next
+}
+if {[llength $reset_tree] > 0} {
+  set_disable_timing $reset_tree
+}
 
-# fix slew and capacitance as the placed flow does, so that high-fanout nets
-# left unbuffered by mapping do not stand for logic depth
+# fix slew and capacitance as the placed flow does, so that nets that
+# mapping left weakly driven do not stand for logic depth
 repair_design
 
 set wc [sta::find_scene WC]
