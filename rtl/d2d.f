@@ -21,6 +21,7 @@ rtl/tx/azd_tx_sched_engine.v
 rtl/tx/azd_tx_sched.v
 rtl/tx/azd_burst_pack_fifo.v
 rtl/tx/azd_burst_pack.v
+rtl/tunnel/azd_proto_txq.v
 rtl/retry/azd_retry_tx.v
 rtl/retry/azd_retry_rx.v
 rtl/link/azd_crc24_beat.v
