@@ -22,6 +22,10 @@ rtl/tx/azd_tx_sched.v
 rtl/tx/azd_burst_pack_fifo.v
 rtl/tx/azd_burst_pack.v
 rtl/tunnel/azd_proto_txq.v
+rtl/tunnel/azd_axi_req_addrq.v
+rtl/tunnel/azd_axi_req_pack.v
+rtl/tunnel/azd_axi_req_rsp.v
+rtl/tunnel/azd_axi_req.v
 rtl/retry/azd_retry_tx.v
 rtl/retry/azd_retry_rx.v
 rtl/link/azd_crc24_beat.v
