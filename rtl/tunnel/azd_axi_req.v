@@ -174,16 +174,21 @@ module azd_axi_req (
   wire rq_ev_fail = rq_ev_peer || (lm_link_fail && !rq_fail_q);
   wire [AZD_HDR_TAG_W-1:0] rq_tag = {lm_epoch, rq_gen_q};
 
+  // the generation counts failures and skips 0, so that no request carries tag 0
+  wire [AZD_HDR_GEN_W-1:0] rq_gen_inc = rq_gen_q + 1'b1;
+  wire [AZD_HDR_GEN_W-1:0] rq_gen_next = (rq_gen_inc == {AZD_HDR_GEN_W{1'b0}}) ?
+      {{(AZD_HDR_GEN_W - 1) {1'b0}}, 1'b1} : rq_gen_inc;
+
   // requests are packed only once the far epoch is known, so every header names it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rq_fail_q <= 1'b0;
-      rq_gen_q <= {AZD_HDR_GEN_W{1'b0}};
+      rq_gen_q <= {{(AZD_HDR_GEN_W - 1) {1'b0}}, 1'b1};
       rq_tag_ok_q <= 1'b0;
       rq_far_epoch_q <= {AZD_HDR_EPOCH_W{1'b0}};
     end else begin
       rq_fail_q <= lm_link_fail;
-      if (rq_ev_fail) rq_gen_q <= rq_gen_q + 1'b1;
+      if (rq_ev_fail) rq_gen_q <= rq_gen_next;
       if (lm_link_up) rq_tag_ok_q <= 1'b1;
       if ((lm_link_up && !rq_tag_ok_q) || rq_ev_peer) rq_far_epoch_q <= lm_peer_epoch;
     end

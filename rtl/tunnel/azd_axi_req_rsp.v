@@ -237,10 +237,13 @@ module azd_axi_req_rsp (
   wire [ID_W-1:0] p_hdr_id = p_hdr[AZD_HDR_ID_LO+:ID_W];
   wire [LEN_W-1:0] p_hdr_len = p_hdr[AZD_HDR_LEN_LO+:LEN_W];
   wire [1:0] p_hdr_resp = p_hdr[AZD_HDR_RESP_LO+:2];
-  wire p_hdr_live = p_hdr[AZD_HDR_TAG_LO+:AZD_HDR_TAG_W] == rs_tag;
+  wire [AZD_HDR_TAG_W-1:0] p_hdr_tag = p_hdr[AZD_HDR_TAG_LO+:AZD_HDR_TAG_W];
+  // tag 0 is never sent, and a response that carries it is taken as current
+  wire p_hdr_untagged = p_hdr_tag == {AZD_HDR_TAG_W{1'b0}};
+  wire p_hdr_live = p_hdr_untagged || (p_hdr_tag == rs_tag);
   // responses to requests of an earlier own epoch had no reservation in this buffer
-  wire p_hdr_rel = p_hdr[AZD_HDR_TAG_LO+AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] ==
-      rs_tag[AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W];
+  wire p_hdr_rel = p_hdr_untagged ||
+      (p_hdr_tag[AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] == rs_tag[AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W]);
   wire [1:0] p_beat_resp = pb_rd_data[AZD_PKT_DATA_WORDS*AZD_WORD_W+:2];
 
   // live responses wait while the error walk owns the response channels
