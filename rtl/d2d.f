@@ -33,6 +33,7 @@ rtl/rx/azd_rx_rowpool.v
 rtl/rx/azd_rx_lists.v
 rtl/rx/azd_rx_egress.v
 rtl/rx/azd_rx_reasm.v
+rtl/tunnel/azd_proto_rxbuf.v
 rtl/fc/azd_fc_cal_rx.v
 rtl/fc/azd_fc.v
 rtl/regs/azd_regs.v
