@@ -12,6 +12,7 @@ module azd_rx_commit (
     rr_abort,
     lm_peer_reset,
     rs_room,
+    pb_room,
     cw_valid,
     cw_data,
     cw_seg_v,
@@ -88,6 +89,7 @@ module azd_rx_commit (
   input wire rr_abort;
   input wire lm_peer_reset;
   input wire [AZD_SLICES-1:0] rs_room;
+  input wire [1:0] pb_room;
   output reg cw_valid;
   output wire [AZD_BEAT_W-1:0] cw_data;
   output reg [SLOTS-1:0] cw_seg_v;
@@ -171,9 +173,18 @@ module azd_rx_commit (
   reg [SLOTS-1:0] cm_blocked;
   integer k;
 
+  reg [AZD_CH_W-1:0] cm_blk_ch;
+  reg cm_blk_words;
+
   always @* begin
-    for (k = 0; k < SLOTS; k = k + 1)
-    cm_blocked[k] = |(cm_head_entry[ENT_USE+k*AZD_SLICES+:AZD_SLICES] & ~rs_room);
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      cm_blk_ch = cm_head_entry[ENT_SEG+k*SEG_W+SEG_CH+:AZD_CH_W];
+      cm_blk_words = cm_head_entry[ENT_SEG+k*SEG_W+SEG_V] &&
+          (cm_head_entry[ENT_SEG+k*SEG_W+SEG_N+:N_W] != 0);
+      cm_blocked[k] = |(cm_head_entry[ENT_USE+k*AZD_SLICES+:AZD_SLICES] & ~rs_room) ||
+          (cm_blk_words && !pb_room[0] && cm_blk_ch == AZD_CH_AXI_REQ[AZD_CH_W-1:0]) ||
+          (cm_blk_words && !pb_room[1] && cm_blk_ch == AZD_CH_MSG[AZD_CH_W-1:0]);
+    end
   end
 
   wire cm_guard_hit = cm_head_ready && (|cm_blocked);

@@ -34,6 +34,86 @@ module azd_core (
     m1_axis_tdest,
     m1_axis_tuser,
     m1_chan_ready,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_awid,
+    s_axi_awaddr,
+    s_axi_awlen,
+    s_axi_awsize,
+    s_axi_awburst,
+    s_axi_awlock,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_awqos,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wlast,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_bid,
+    s_axi_bresp,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_arid,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_arlock,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_arqos,
+    s_axi_rvalid,
+    s_axi_rready,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awlock,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_awqos,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arlock,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arqos,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    db_tx_valid,
+    db_tx_ready,
+    db_tx_data,
+    db_rx_valid,
+    db_rx_ready,
+    db_rx_data,
     ofr_cal_valid,
     ofr_cal,
     ofr_cal_fail,
@@ -103,6 +183,89 @@ module azd_core (
   output wire [AZD_TDEST_W-1:0] m1_axis_tdest;
   output wire m1_axis_tuser;
   input wire [AZD_SLICE_CHANNELS-1:0] m1_chan_ready;
+  // the requester half is not wired yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire s_axi_awvalid;
+  output wire s_axi_awready;
+  input wire [AZD_AXI_ID_W-1:0] s_axi_awid;
+  input wire [AZD_AXI_ADDR_W-1:0] s_axi_awaddr;
+  input wire [AZD_AXI_LEN_W-1:0] s_axi_awlen;
+  input wire [2:0] s_axi_awsize;
+  input wire [1:0] s_axi_awburst;
+  input wire s_axi_awlock;
+  input wire [3:0] s_axi_awcache;
+  input wire [2:0] s_axi_awprot;
+  input wire [3:0] s_axi_awqos;
+  input wire s_axi_wvalid;
+  output wire s_axi_wready;
+  input wire [AZD_AXI_DATA_W-1:0] s_axi_wdata;
+  input wire [AZD_AXI_STRB_W-1:0] s_axi_wstrb;
+  input wire s_axi_wlast;
+  output wire s_axi_bvalid;
+  input wire s_axi_bready;
+  output wire [AZD_AXI_ID_W-1:0] s_axi_bid;
+  output wire [1:0] s_axi_bresp;
+  input wire s_axi_arvalid;
+  output wire s_axi_arready;
+  input wire [AZD_AXI_ID_W-1:0] s_axi_arid;
+  input wire [AZD_AXI_ADDR_W-1:0] s_axi_araddr;
+  input wire [AZD_AXI_LEN_W-1:0] s_axi_arlen;
+  input wire [2:0] s_axi_arsize;
+  input wire [1:0] s_axi_arburst;
+  input wire s_axi_arlock;
+  input wire [3:0] s_axi_arcache;
+  input wire [2:0] s_axi_arprot;
+  input wire [3:0] s_axi_arqos;
+  output wire s_axi_rvalid;
+  input wire s_axi_rready;
+  output wire [AZD_AXI_ID_W-1:0] s_axi_rid;
+  output wire [AZD_AXI_DATA_W-1:0] s_axi_rdata;
+  output wire [1:0] s_axi_rresp;
+  output wire s_axi_rlast;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [AZD_AXI_ID_W-1:0] m_axi_awid;
+  output wire [AZD_AXI_ADDR_W-1:0] m_axi_awaddr;
+  output wire [AZD_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [2:0] m_axi_awsize;
+  output wire [1:0] m_axi_awburst;
+  output wire m_axi_awlock;
+  output wire [3:0] m_axi_awcache;
+  output wire [2:0] m_axi_awprot;
+  output wire [3:0] m_axi_awqos;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [AZD_AXI_DATA_W-1:0] m_axi_wdata;
+  output wire [AZD_AXI_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [AZD_AXI_ID_W-1:0] m_axi_bid;
+  input wire [1:0] m_axi_bresp;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [AZD_AXI_ID_W-1:0] m_axi_arid;
+  output wire [AZD_AXI_ADDR_W-1:0] m_axi_araddr;
+  output wire [AZD_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire m_axi_arlock;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  output wire [3:0] m_axi_arqos;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [AZD_AXI_ID_W-1:0] m_axi_rid;
+  input wire [AZD_AXI_DATA_W-1:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire db_tx_valid;
+  output wire db_tx_ready;
+  input wire [AZD_DB_W-1:0] db_tx_data;
+  output wire db_rx_valid;
+  input wire db_rx_ready;
+  output wire [AZD_DB_W-1:0] db_rx_data;
   input wire ofr_cal_valid;
   input wire [AZD_OOB_CAL_ENTRIES-1:0] ofr_cal;
   input wire ofr_cal_fail;
@@ -251,9 +414,9 @@ module azd_core (
   wire [ENGINES*AZD_CH_W-1:0] sch_ck_chan;
   wire [ENGINES*2-1:0] pk_ck_pop;
   wire [ENGINES*NW_W-1:0] pk_done_words;
-  // the doorbell source is not present yet, and retry numbers empty beats as well
-  /* verilator lint_off UNUSEDSIGNAL */
   wire pk_mg_ready;
+  // retry numbers empty beats as well
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [AZD_BEAT_W-1:0] pk_beat_data;
   wire [AZD_BEAT_WORDS-1:0] pk_beat_ctrl;
   wire pk_beat_empty;
@@ -324,6 +487,34 @@ module azd_core (
   wire [AZD_SLICES*AZD_SLICE_CHANNELS*CHR_W-1:0] rs_ch_rows;
   wire [AZD_SLICES-1:0] rs_ev_rx_pkt;
   wire [AZD_SLICES-1:0] rs_ev_err_pkt;
+
+  // protocol units
+  localparam integer PB_W = 14;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REC_W-1:0] axq_rec_bytes;
+  wire axq_rec_end;
+  wire axq_rec_sop;
+  wire sch_axq_take_valid;
+  wire [REC_W-1:0] sch_axq_take_bytes;
+  wire sch_axq_take_last;
+  wire sch_axq_rd_valid;
+  wire [NW_W-1:0] sch_axq_rd_words;
+  wire [AZD_BEAT_W-1:0] axq_rd_data;
+  wire [REC_W-1:0] axc_rec_bytes;
+  wire axc_rec_end;
+  wire axc_rec_sop;
+  wire sch_axc_take_valid;
+  wire [REC_W-1:0] sch_axc_take_bytes;
+  wire sch_axc_take_last;
+  wire sch_axc_rd_valid;
+  wire [NW_W-1:0] sch_axc_rd_words;
+  wire [AZD_BEAT_W-1:0] axc_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire mg_tx_valid;
+  wire [AZD_DB_W-1:0] mg_tx_data;
+  wire [1:0] pb_room;
+  wire [PB_W-1:0] cpl_req_words;
+  wire [PB_W-1:0] msg_rx_words;
 
   // flow control
   wire [AZD_CAL_ENTRIES-1:0] fc_tx_cal;
@@ -610,8 +801,6 @@ module azd_core (
       .txq_rd_start(txq1_rd_start)
   );
 
-  // protocol sources are idle until the tunnel and doorbell units are present
-  /* verilator lint_off PINCONNECTEMPTY */
   azd_tx_sched u_tx_sched (
       .clk(clk),
       .rst_n(core_rst_n),
@@ -644,24 +833,24 @@ module azd_core (
       .txq0_rd_start(txq0_rd_start),
       .txq1_rd_data(txq1_rd_data),
       .txq1_rd_start(txq1_rd_start),
-      .axq_rec_bytes({REC_W{1'b0}}),
-      .axq_rec_end(1'b0),
-      .axq_rec_sop(1'b0),
-      .sch_axq_take_valid(),
-      .sch_axq_take_bytes(),
-      .sch_axq_take_last(),
-      .sch_axq_rd_valid(),
-      .sch_axq_rd_words(),
-      .axq_rd_data({AZD_BEAT_W{1'b0}}),
-      .axc_rec_bytes({REC_W{1'b0}}),
-      .axc_rec_end(1'b0),
-      .axc_rec_sop(1'b0),
-      .sch_axc_take_valid(),
-      .sch_axc_take_bytes(),
-      .sch_axc_take_last(),
-      .sch_axc_rd_valid(),
-      .sch_axc_rd_words(),
-      .axc_rd_data({AZD_BEAT_W{1'b0}}),
+      .axq_rec_bytes(axq_rec_bytes),
+      .axq_rec_end(axq_rec_end),
+      .axq_rec_sop(axq_rec_sop),
+      .sch_axq_take_valid(sch_axq_take_valid),
+      .sch_axq_take_bytes(sch_axq_take_bytes),
+      .sch_axq_take_last(sch_axq_take_last),
+      .sch_axq_rd_valid(sch_axq_rd_valid),
+      .sch_axq_rd_words(sch_axq_rd_words),
+      .axq_rd_data(axq_rd_data),
+      .axc_rec_bytes(axc_rec_bytes),
+      .axc_rec_end(axc_rec_end),
+      .axc_rec_sop(axc_rec_sop),
+      .sch_axc_take_valid(sch_axc_take_valid),
+      .sch_axc_take_bytes(sch_axc_take_bytes),
+      .sch_axc_take_last(sch_axc_take_last),
+      .sch_axc_rd_valid(sch_axc_rd_valid),
+      .sch_axc_rd_words(sch_axc_rd_words),
+      .axc_rd_data(axc_rd_data),
       .sch_ck_valid(sch_ck_valid),
       .sch_ck_data(sch_ck_data),
       .sch_ck_start(sch_ck_start),
@@ -674,7 +863,6 @@ module azd_core (
       .pk_ck_pop(pk_ck_pop),
       .pk_done_words(pk_done_words)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   azd_burst_pack u_burst_pack (
       .clk(clk),
@@ -692,8 +880,8 @@ module azd_core (
       .sch_ck_chan(sch_ck_chan),
       .pk_ck_pop(pk_ck_pop),
       .pk_done_words(pk_done_words),
-      .mg_tx_valid(1'b0),
-      .mg_tx_data({AZD_DB_W{1'b0}}),
+      .mg_tx_valid(mg_tx_valid),
+      .mg_tx_data(mg_tx_data),
       .pk_mg_ready(pk_mg_ready),
       .map_tx_adv(map_tx_adv),
       .rt_pk_hold(rt_pk_hold),
@@ -870,6 +1058,7 @@ module azd_core (
       .rr_abort(rr_abort),
       .lm_peer_reset(lm_peer_reset),
       .rs_room(rs_room),
+      .pb_room(pb_room),
       .cw_valid(cw_valid),
       .cw_data(cw_data),
       .cw_seg_v(cw_seg_v),
@@ -955,6 +1144,188 @@ module azd_core (
       .rs_ev_err_pkt(rs_ev_err_pkt[1])
   );
 
+  // protocol units of the D2D build
+  generate
+    if (D2D != 0) begin : g_proto
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire cpl_pq_wr_valid;
+      wire cpl_pq_wr_ready;
+      wire [AZD_BEAT_W-1:0] cpl_pq_wr_data;
+      wire [NW_W-1:0] cpl_pq_wr_words;
+      wire cpl_pq_wr_last;
+      wire cpl_flush;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      azd_axi_cpl u_axi_cpl (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .cw_valid(cw_valid),
+          .cw_data(cw_data),
+          .cw_seg_v(cw_seg_v),
+          .cw_seg_ch(cw_seg_ch),
+          .cw_seg_lo(cw_seg_lo),
+          .cw_seg_n(cw_seg_n),
+          .cw_seg_first(cw_seg_first),
+          .cw_seg_sop(cw_seg_sop),
+          .cw_seg_last(cw_seg_last),
+          .cw_seg_eop(cw_seg_eop),
+          .cw_seg_err(cw_seg_err),
+          .cw_abort(cw_abort),
+          .cpl_room(pb_room[0]),
+          .cpl_req_words(cpl_req_words),
+          .lm_peer_reset(lm_peer_reset),
+          .m_axi_awvalid(m_axi_awvalid),
+          .m_axi_awready(m_axi_awready),
+          .m_axi_awid(m_axi_awid),
+          .m_axi_awaddr(m_axi_awaddr),
+          .m_axi_awlen(m_axi_awlen),
+          .m_axi_awsize(m_axi_awsize),
+          .m_axi_awburst(m_axi_awburst),
+          .m_axi_awlock(m_axi_awlock),
+          .m_axi_awcache(m_axi_awcache),
+          .m_axi_awprot(m_axi_awprot),
+          .m_axi_awqos(m_axi_awqos),
+          .m_axi_wvalid(m_axi_wvalid),
+          .m_axi_wready(m_axi_wready),
+          .m_axi_wdata(m_axi_wdata),
+          .m_axi_wstrb(m_axi_wstrb),
+          .m_axi_wlast(m_axi_wlast),
+          .m_axi_bvalid(m_axi_bvalid),
+          .m_axi_bready(m_axi_bready),
+          .m_axi_bid(m_axi_bid),
+          .m_axi_bresp(m_axi_bresp),
+          .m_axi_arvalid(m_axi_arvalid),
+          .m_axi_arready(m_axi_arready),
+          .m_axi_arid(m_axi_arid),
+          .m_axi_araddr(m_axi_araddr),
+          .m_axi_arlen(m_axi_arlen),
+          .m_axi_arsize(m_axi_arsize),
+          .m_axi_arburst(m_axi_arburst),
+          .m_axi_arlock(m_axi_arlock),
+          .m_axi_arcache(m_axi_arcache),
+          .m_axi_arprot(m_axi_arprot),
+          .m_axi_arqos(m_axi_arqos),
+          .m_axi_rvalid(m_axi_rvalid),
+          .m_axi_rready(m_axi_rready),
+          .m_axi_rid(m_axi_rid),
+          .m_axi_rdata(m_axi_rdata),
+          .m_axi_rresp(m_axi_rresp),
+          .m_axi_rlast(m_axi_rlast),
+          .pq_wr_valid(cpl_pq_wr_valid),
+          .pq_wr_ready(cpl_pq_wr_ready),
+          .pq_wr_data(cpl_pq_wr_data),
+          .pq_wr_words(cpl_pq_wr_words),
+          .pq_wr_last(cpl_pq_wr_last),
+          .cpl_flush(cpl_flush)
+      );
+
+      azd_msg u_msg (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .cw_valid(cw_valid),
+          .cw_data(cw_data),
+          .cw_seg_v(cw_seg_v),
+          .cw_seg_ch(cw_seg_ch),
+          .cw_seg_lo(cw_seg_lo),
+          .cw_seg_n(cw_seg_n),
+          .cw_seg_first(cw_seg_first),
+          .cw_seg_sop(cw_seg_sop),
+          .cw_seg_last(cw_seg_last),
+          .cw_seg_eop(cw_seg_eop),
+          .cw_seg_err(cw_seg_err),
+          .cw_abort(cw_abort),
+          .msg_room(pb_room[1]),
+          .msg_rx_words(msg_rx_words),
+          .lm_peer_reset(lm_peer_reset),
+          .db_tx_valid(db_tx_valid),
+          .db_tx_ready(db_tx_ready),
+          .db_tx_data(db_tx_data),
+          .mg_tx_valid(mg_tx_valid),
+          .mg_tx_data(mg_tx_data),
+          .pk_mg_ready(pk_mg_ready),
+          .db_rx_valid(db_rx_valid),
+          .db_rx_ready(db_rx_ready),
+          .db_rx_data(db_rx_data)
+      );
+
+      // requester half and response queue join here; until then s_axi and both queues are idle
+      assign s_axi_awready = 1'b0;
+      assign s_axi_wready = 1'b0;
+      assign s_axi_bvalid = 1'b0;
+      assign s_axi_bid = {AZD_AXI_ID_W{1'b0}};
+      assign s_axi_bresp = 2'b00;
+      assign s_axi_arready = 1'b0;
+      assign s_axi_rvalid = 1'b0;
+      assign s_axi_rid = {AZD_AXI_ID_W{1'b0}};
+      assign s_axi_rdata = {AZD_AXI_DATA_W{1'b0}};
+      assign s_axi_rresp = 2'b00;
+      assign s_axi_rlast = 1'b0;
+      assign cpl_pq_wr_ready = 1'b0;
+      assign axq_rec_bytes = {REC_W{1'b0}};
+      assign axq_rec_end = 1'b0;
+      assign axq_rec_sop = 1'b0;
+      assign axq_rd_data = {AZD_BEAT_W{1'b0}};
+      assign axc_rec_bytes = {REC_W{1'b0}};
+      assign axc_rec_end = 1'b0;
+      assign axc_rec_sop = 1'b0;
+      assign axc_rd_data = {AZD_BEAT_W{1'b0}};
+    end else begin : g_no_proto
+      assign s_axi_awready = 1'b0;
+      assign s_axi_wready = 1'b0;
+      assign s_axi_bvalid = 1'b0;
+      assign s_axi_bid = {AZD_AXI_ID_W{1'b0}};
+      assign s_axi_bresp = 2'b00;
+      assign s_axi_arready = 1'b0;
+      assign s_axi_rvalid = 1'b0;
+      assign s_axi_rid = {AZD_AXI_ID_W{1'b0}};
+      assign s_axi_rdata = {AZD_AXI_DATA_W{1'b0}};
+      assign s_axi_rresp = 2'b00;
+      assign s_axi_rlast = 1'b0;
+      assign m_axi_awvalid = 1'b0;
+      assign m_axi_awid = {AZD_AXI_ID_W{1'b0}};
+      assign m_axi_awaddr = {AZD_AXI_ADDR_W{1'b0}};
+      assign m_axi_awlen = {AZD_AXI_LEN_W{1'b0}};
+      assign m_axi_awsize = 3'd0;
+      assign m_axi_awburst = 2'b00;
+      assign m_axi_awlock = 1'b0;
+      assign m_axi_awcache = 4'd0;
+      assign m_axi_awprot = 3'd0;
+      assign m_axi_awqos = 4'd0;
+      assign m_axi_wvalid = 1'b0;
+      assign m_axi_wdata = {AZD_AXI_DATA_W{1'b0}};
+      assign m_axi_wstrb = {AZD_AXI_STRB_W{1'b0}};
+      assign m_axi_wlast = 1'b0;
+      assign m_axi_bready = 1'b0;
+      assign m_axi_arvalid = 1'b0;
+      assign m_axi_arid = {AZD_AXI_ID_W{1'b0}};
+      assign m_axi_araddr = {AZD_AXI_ADDR_W{1'b0}};
+      assign m_axi_arlen = {AZD_AXI_LEN_W{1'b0}};
+      assign m_axi_arsize = 3'd0;
+      assign m_axi_arburst = 2'b00;
+      assign m_axi_arlock = 1'b0;
+      assign m_axi_arcache = 4'd0;
+      assign m_axi_arprot = 3'd0;
+      assign m_axi_arqos = 4'd0;
+      assign m_axi_rready = 1'b0;
+      assign db_tx_ready = 1'b0;
+      assign db_rx_valid = 1'b0;
+      assign db_rx_data = {AZD_DB_W{1'b0}};
+      assign mg_tx_valid = 1'b0;
+      assign mg_tx_data = {AZD_DB_W{1'b0}};
+      assign pb_room = 2'b11;
+      assign cpl_req_words = {PB_W{1'b0}};
+      assign msg_rx_words = {PB_W{1'b0}};
+      assign axq_rec_bytes = {REC_W{1'b0}};
+      assign axq_rec_end = 1'b0;
+      assign axq_rec_sop = 1'b0;
+      assign axq_rd_data = {AZD_BEAT_W{1'b0}};
+      assign axc_rec_bytes = {REC_W{1'b0}};
+      assign axc_rec_end = 1'b0;
+      assign axc_rec_sop = 1'b0;
+      assign axc_rd_data = {AZD_BEAT_W{1'b0}};
+    end
+  endgenerate
+
   // flow control
   azd_fc #(
       .BUILD(BUILD)
@@ -970,8 +1341,8 @@ module azd_core (
       .reg_cal_timeout(reg_cal_timeout),
       .rs_pool_used(rs_pool_used),
       .rs_ch_rows(rs_ch_rows),
-      .cpl_req_words({PROTO_W{1'b0}}),
-      .msg_rx_words({PROTO_W{1'b0}}),
+      .cpl_req_words(proto_sat(cpl_req_words)),
+      .msg_rx_words(proto_sat(msg_rx_words)),
       .pc_valid(pc_valid),
       .pc_data(pc_data),
       .pc_ctrl(pc_ctrl),
@@ -984,6 +1355,14 @@ module azd_core (
       .fc_xon(fc_xon),
       .fc_ev_cal_timeout(fc_ev_cal_timeout)
   );
+
+  // buffer fill held at the largest threshold value, so a full request buffer stays at XOFF
+  function automatic [PROTO_W-1:0] proto_sat;
+    input [PB_W-1:0] words;
+    begin
+      proto_sat = (words[PB_W-1:PROTO_W] != 0) ? {PROTO_W{1'b1}} : words[PROTO_W-1:0];
+    end
+  endfunction
 
   // out-of-band calendar to send: own receive state of the packet channels
   assign oft_cal = fc_tx_cal[AZD_OOB_CAL_ENTRIES-1:0];

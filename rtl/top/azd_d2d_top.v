@@ -162,8 +162,6 @@ module azd_d2d_top (
   output wire [AZD_TDEST_W-1:0] m1_axis_tdest;
   output wire m1_axis_tuser;
   input wire [AZD_SLICE_CHANNELS-1:0] m1_chan_ready;
-  // the tunnel and doorbell inputs are not used until their units are present
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire s_axi_awvalid;
   output wire s_axi_awready;
   input wire [AZD_AXI_ID_W-1:0] s_axi_awid;
@@ -244,7 +242,6 @@ module azd_d2d_top (
   output wire db_rx_valid;
   input wire db_rx_ready;
   output wire [AZD_DB_W-1:0] db_rx_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire psel;
   input wire penable;
   input wire pwrite;
@@ -254,48 +251,6 @@ module azd_d2d_top (
   output wire pready;
   output wire pslverr;
   output wire irq;
-
-  // axi4 tunnel and doorbell are idle until their units are present
-  assign s_axi_awready = 1'b0;
-  assign s_axi_wready = 1'b0;
-  assign s_axi_bvalid = 1'b0;
-  assign s_axi_bid = {AZD_AXI_ID_W{1'b0}};
-  assign s_axi_bresp = 2'b00;
-  assign s_axi_arready = 1'b0;
-  assign s_axi_rvalid = 1'b0;
-  assign s_axi_rid = {AZD_AXI_ID_W{1'b0}};
-  assign s_axi_rdata = {AZD_AXI_DATA_W{1'b0}};
-  assign s_axi_rresp = 2'b00;
-  assign s_axi_rlast = 1'b0;
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid = {AZD_AXI_ID_W{1'b0}};
-  assign m_axi_awaddr = {AZD_AXI_ADDR_W{1'b0}};
-  assign m_axi_awlen = {AZD_AXI_LEN_W{1'b0}};
-  assign m_axi_awsize = 3'd0;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awlock = 1'b0;
-  assign m_axi_awcache = 4'd0;
-  assign m_axi_awprot = 3'd0;
-  assign m_axi_awqos = 4'd0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_wdata = {AZD_AXI_DATA_W{1'b0}};
-  assign m_axi_wstrb = {AZD_AXI_STRB_W{1'b0}};
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_bready = 1'b0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid = {AZD_AXI_ID_W{1'b0}};
-  assign m_axi_araddr = {AZD_AXI_ADDR_W{1'b0}};
-  assign m_axi_arlen = {AZD_AXI_LEN_W{1'b0}};
-  assign m_axi_arsize = 3'd0;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arlock = 1'b0;
-  assign m_axi_arcache = 4'd0;
-  assign m_axi_arprot = 3'd0;
-  assign m_axi_arqos = 4'd0;
-  assign m_axi_rready = 1'b0;
-  assign db_tx_ready = 1'b0;
-  assign db_rx_valid = 1'b0;
-  assign db_rx_data = {AZD_DB_W{1'b0}};
 
   // the out-of-band calendar belongs to the C2C build
   /* verilator lint_off PINCONNECTEMPTY */
@@ -338,6 +293,86 @@ module azd_d2d_top (
       .m1_axis_tdest(m1_axis_tdest),
       .m1_axis_tuser(m1_axis_tuser),
       .m1_chan_ready(m1_chan_ready),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(s_axi_awready),
+      .s_axi_awid(s_axi_awid),
+      .s_axi_awaddr(s_axi_awaddr),
+      .s_axi_awlen(s_axi_awlen),
+      .s_axi_awsize(s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock(s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot(s_axi_awprot),
+      .s_axi_awqos(s_axi_awqos),
+      .s_axi_wvalid(s_axi_wvalid),
+      .s_axi_wready(s_axi_wready),
+      .s_axi_wdata(s_axi_wdata),
+      .s_axi_wstrb(s_axi_wstrb),
+      .s_axi_wlast(s_axi_wlast),
+      .s_axi_bvalid(s_axi_bvalid),
+      .s_axi_bready(s_axi_bready),
+      .s_axi_bid(s_axi_bid),
+      .s_axi_bresp(s_axi_bresp),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(s_axi_arready),
+      .s_axi_arid(s_axi_arid),
+      .s_axi_araddr(s_axi_araddr),
+      .s_axi_arlen(s_axi_arlen),
+      .s_axi_arsize(s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock(s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot(s_axi_arprot),
+      .s_axi_arqos(s_axi_arqos),
+      .s_axi_rvalid(s_axi_rvalid),
+      .s_axi_rready(s_axi_rready),
+      .s_axi_rid(s_axi_rid),
+      .s_axi_rdata(s_axi_rdata),
+      .s_axi_rresp(s_axi_rresp),
+      .s_axi_rlast(s_axi_rlast),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .db_tx_valid(db_tx_valid),
+      .db_tx_ready(db_tx_ready),
+      .db_tx_data(db_tx_data),
+      .db_rx_valid(db_rx_valid),
+      .db_rx_ready(db_rx_ready),
+      .db_rx_data(db_rx_data),
       .ofr_cal_valid(1'b0),
       .ofr_cal({AZD_OOB_CAL_ENTRIES{1'b0}}),
       .ofr_cal_fail(1'b0),

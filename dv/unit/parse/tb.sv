@@ -149,6 +149,7 @@ module parse_env #(
       .rr_abort(rr_abort),
       .lm_peer_reset(lm_peer_reset),
       .rs_room(rs_room),
+      .pb_room(2'b11),
       .cw_valid(cw_valid),
       .cw_data(cw_data),
       .cw_seg_v(cw_seg_v),
