@@ -232,12 +232,18 @@ The requester accepts a request only when both of these hold:
 Otherwise AWREADY or ARREADY stays low. The reservation is what keeps the
 response channel free of flow control, so responses keep flowing when every
 packet channel is at XOFF. Its size per transaction is given in
-:doc:`link_format`. A transaction stays outstanding until its last response
-beat has been accepted on ``s_axi``. WREADY stays low until the write address
-of that data has been accepted, which AXI4 allows. When a write address and
-a read address are offered in the same cycle the requester takes them in
-either order. AXI4 gives no order between reads and writes, and none is
-promised.
+:doc:`link_format`. ARREADY depends on ARLEN, because the reservation of a
+read does. A transaction stays outstanding until its last response beat has
+been accepted on ``s_axi``. WREADY stays low until the write address of that
+data has been accepted, which AXI4 allows. A write address and a read
+address offered in the same cycle are both taken when two transactions are
+free, and in alternate cycles when one is. AXI4 gives no order between reads
+and writes, and none is promised.
+
+Requests are sent only once the link has been up after the requester's own
+reset, so addresses taken before that wait, and WREADY stays low until then.
+A read request waits while the data of a write is being sent, so a master
+that holds back write data delays its later reads.
 
 Responses with the same ID return in request order, separately for reads
 and writes, as AXI4 requires. The tunnel keeps requests in order on one
@@ -253,12 +259,23 @@ A transaction ends with SLVERR in these cases:
 * The link is down with no retrain possible (fewer than eight healthy lanes,
   reported by the LINK_FAIL interrupt). Every outstanding transaction ends
   with SLVERR, and every new one is answered with SLVERR without being sent
-  until the link is up again.
+  until the link is up again. While the link is in that state a request
+  needs no reservation.
 
 A write ended with SLVERR still takes all its write data beats before the
 response. A read ended with SLVERR returns ``ARLEN + 1`` beats with RRESP
 SLVERR and RDATA zero. A read whose first beats have already been returned
-completes its remaining beats with SLVERR. While the link is down for a retrain or a degrade,
+completes its remaining beats with SLVERR. Responses still held in the
+response buffer when the failure is seen are replaced by SLVERR too. SLVERR responses leave in the order the requests
+were accepted, and live responses wait until all of them have left.
+
+A request ended with SLVERR is never executed afterwards by a far side of a
+new epoch. Requests not yet sent are dropped, a write being sent ends its
+packet early, and every request carries the far epoch it was meant for,
+which a completer of another epoch refuses (:doc:`link_format`). A link
+failure keeps the epochs, so a request that had already entered the
+transmit path when the link failed can still execute when the link returns,
+after its SLVERR. Its response is then recognized by its tag and dropped. While the link is down for a retrain or a degrade,
 requests are accepted up to the limits above and wait, and none is lost.
 
 Completer port

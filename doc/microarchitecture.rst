@@ -301,6 +301,143 @@ rr_ack_seq          8      acknowledge to stamp into burst and idle words
 rt_attempts         4      larger of the two attempt counts, for LINK_STATUS
 ==================  =====  ==================================================
 
+AXI requester
+-------------
+
+``azd_axi_req`` is the requester half on ``s_axi``. It holds two address
+queues of four entries (``azd_axi_req_addrq``), the request packer
+(``azd_axi_req_pack``), the channel 64 transmit queue (``azd_proto_txq``)
+and the response unit (``azd_axi_req_rsp``). The channel 65 receive buffer
+(``azd_proto_rxbuf`` with 192 rows, 3072 words) is placed in the core, and
+the requester drives its read side.
+
+==================  =====  ===  ===============================================
+Signal              Width  Dir  Meaning
+==================  =====  ===  ===============================================
+lm_link_up          1      in   from the link manager
+lm_link_fail        1      in   the link is in FAIL
+lm_peer_reset       1      in   one-cycle pulse on a new far epoch
+lm_epoch            3      in   own epoch, sent in the request tag
+lm_peer_epoch       3      in   far epoch, sent in the request EPOCH field
+axq_*, sch_axq_*    \-     \-   protocol slot of scheduler engine 0
+pb_rd_avail         5      in   response buffer words readable at the head
+pb_rd_data          1024   in   response buffer head words
+pb_rd_pop           5      out  words consumed, 0, 1 or 9
+pb_flush            1      out  empty the response buffer, on a peer reset
+==================  =====  ===  ===============================================
+
+Protocol transmit queue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``azd_proto_txq`` queues the packets of one protocol channel in 16 word
+banks of 8 rows (128 words). The requester uses one for channel 64 and the
+completer one for channel 65.
+
+==================  =====  ===  ===============================================
+Signal              Width  Dir  Meaning
+==================  =====  ===  ===============================================
+pq_wr_valid         1      in   write words this cycle
+pq_wr_ready         1      out  registered, room for a 16-word write on top of
+                                every write already accepted
+pq_wr_data          1024   in   words 0 to ``pq_wr_words - 1``, word 0 first
+pq_wr_words         5      in   words in the write, 1 to 16
+pq_wr_last          1      in   the write ends the packet
+pq_rec_bytes        12     out  bytes of the head packet held and not taken
+pq_rec_end          1      out  the end of the head packet is held
+pq_rec_sop          1      out  no burst of the head packet has been taken
+sch_take_valid      1      in   the scheduler takes a burst of the head packet
+sch_take_bytes      12     in   its size in bytes
+sch_take_last       1      in   the burst ends the packet
+sch_rd_valid        1      in   read words, registered by the scheduler
+sch_rd_words        5      in   words to read, 1 to 16
+pq_rd_data          1024   out  the words read, word 0 first, one cycle later
+==================  =====  ===  ===============================================
+
+A write accepted in cycle ``t`` is written to the banks and added to the
+packet records in cycle ``t + 1``, so the scheduler sees it in the records
+from ``t + 2``. A take in cycle ``t`` shows in the records from ``t + 1``.
+The queue keeps eight packet records, and ``pq_wr_ready`` also needs a free
+record when the next write may start a packet. A packet longer than the
+queue streams through it, since the head record only counts what is held.
+A read in cycle ``t`` returns its words in ``t + 1``, rotated so that the
+first word read is word 0, because the scheduler places protocol data from
+word 0.
+
+Acceptance
+~~~~~~~~~~
+
+The requester counts the outstanding transactions and the reserved response
+words. Both limits are checked from registers that already include the
+transfers of the previous cycle, so AWREADY depends on registers only, and
+ARREADY adds one comparison of ``9 x ARLEN`` with the registered free room.
+A read is checked against the room left after a write taken in the same
+cycle, which costs one word of margin. While the link is in FAIL a request
+is taken without a reservation.
+
+Every transaction taken is entered into a ring of 64 entries in acceptance
+order, with its ID, type, ARLEN and its rank among the open transactions of
+its ID and type. Per ID and type, a count of issued and of completed
+transactions is kept, and a transaction is open while its rank has not been
+passed by the completed count. The oldest entry leaves the ring once it has
+completed. AWREADY and ARREADY are also low when the ring is full, which
+happens only when one transaction stays open while 63 younger ones complete.
+
+Request packer
+~~~~~~~~~~~~~~
+
+The packer starts at most one packet per cycle and writes one queue write
+per cycle. A write packet starts with the header, the address and the first
+data beat (11 words) in the cycle that beat is taken, and each later beat
+is one write of 9 words, so WREADY can stay high for a whole burst. A read
+request is one write of 2 words. When a read and a write can both start,
+they take turns. The header's EPOCH field is the far epoch latched at the
+first link-up after reset and at every peer reset. Its TAG field is the own
+epoch and the current generation. No packet starts before the first
+link-up.
+
+Response unit
+~~~~~~~~~~~~~
+
+The response unit reads one header word or one 9-word read beat per cycle
+from the response buffer, and writes B and R into output queues of two
+entries, so that no pop depends on BREADY or RREADY. A read of ``n`` beats
+takes ``n + 1`` cycles of the buffer. Responses leave in the order they
+arrive, which keeps the AXI4 order per ID, because the completer issues
+requests in link order. The words popped release their reservation.
+
+Failures
+~~~~~~~~
+
+A failure is a pulse of ``lm_peer_reset`` or the rise of ``lm_link_fail``.
+In the cycle of a failure the following happens:
+
+* the generation advances, so responses to earlier requests no longer match
+  the tag;
+* every request in the address queues is marked to be dropped, and a write
+  being packed ends its packet with one zero word, after which its remaining
+  beats are taken and dropped;
+* the read being returned on ``s_axi`` is finished with SLVERR beats;
+* on a peer reset, ``pb_flush`` empties the response buffer and the
+  reservation count is cleared, and on a link failure the reservations are
+  kept until the stale responses are read and dropped or their requests are
+  dropped unsent;
+* the error walk is started at the oldest ring entry.
+
+The walk waits until the output queues are empty and then visits the ring
+entries up to the newest one of the failure cycle, one per cycle. It
+answers every entry still open with B SLVERR, once the packer has taken all
+the data of that write, or with ``ARLEN + 1`` read beats of SLVERR and zero
+data. While the link stays in FAIL the walk also answers every request
+taken in the meantime, and none of them is sent. Responses that match the
+current tag wait while the walk runs, so every SLVERR of an ID leaves
+before any later response of that ID. Responses with an old tag are read
+and dropped at any time.
+
+The generation has three bits, so a response that is late by seven failures
+or more would be taken as current. The response unit matches a response to
+its transaction by the per-ID order alone, so a completer that answers
+a request it should have refused breaks that order.
+
 Configuration and status signals
 --------------------------------
 

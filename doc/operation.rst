@@ -80,7 +80,8 @@ On a peer reset the surviving side does the following:
 * counts PEER_RESET and raises the PEER_RESET interrupt;
 * flushes its replay buffer and restarts its sequence numbers, as described
   in :doc:`retry`;
-* ends every outstanding requester transaction with SLVERR;
+* ends every outstanding requester transaction with SLVERR, empties the
+  response buffer and drops the requests not yet sent;
 * drops the completer requests of the old epoch not yet issued, finishes
   those already issued on ``m_axi`` and discards their responses;
 * closes every partial packet on its egress ports with the error flag;
@@ -88,6 +89,8 @@ On a peer reset the surviving side does the following:
 
 Bursts of a packet that was partly sent before the reset reach the reset
 side without their SOP, and that side starts an errored packet from them.
+Whole AXI request packets still in the transmit path carry the old far
+epoch, and the reset side's completer discards them.
 
 Degrade
 -------
