@@ -270,9 +270,9 @@ response buffer when the failure is seen are replaced by SLVERR too. SLVERR resp
 were accepted, and live responses wait until all of them have left.
 
 A request ended with SLVERR is never executed afterwards by a far side of a
-new epoch. Requests not yet sent are dropped, a write being sent ends its
-packet early, and every request carries the far epoch it was meant for,
-which a completer of another epoch refuses (:doc:`link_format`). A link
+new epoch. Requests not yet sent are dropped, a write being sent completes
+its packet with WSTRB zero, and every request carries the far epoch it was
+meant for, which a completer of another epoch refuses (:doc:`link_format`). A link
 failure keeps the epochs, so a request that had already entered the
 transmit path when the link failed can still execute when the link returns,
 after its SLVERR. Its response is then recognized by its tag and dropped. While the link is down for a retrain or a degrade,

@@ -438,8 +438,7 @@ side's reset epoch as the requester last saw it, and TAG is the requester's
 own epoch in bits 27:25 followed by its failure generation in bits 24:22.
 The generation runs from 1 to 7 and advances on every peer reset and every
 entry to FAIL, so TAG is never 0. The completer discards a request whose
-EPOCH differs from its own epoch, and a write request whose length differs
-from ``2 + 9n``, without issuing it. It copies TAG from the request into
+EPOCH differs from its own epoch without issuing it. It copies TAG from the request into
 every response packet of that request. The requester reads and drops a
 response whose TAG differs from its current tag. A response with TAG 0 is
 taken as current.

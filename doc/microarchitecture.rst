@@ -414,8 +414,8 @@ In the cycle of a failure the following happens:
 * the generation advances, so responses to earlier requests no longer match
   the tag;
 * every request in the address queues is marked to be dropped, and a write
-  being packed ends its packet with one zero word, after which its remaining
-  beats are taken and dropped;
+  being packed has its remaining beats taken and dropped, while its packet
+  is completed with zero words, so those beats carry WSTRB zero;
 * the read being returned on ``s_axi`` is finished with SLVERR beats;
 * on a peer reset, ``pb_flush`` empties the response buffer and the
   reservation count is cleared, and on a link failure the reservations are

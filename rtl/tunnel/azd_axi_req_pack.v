@@ -50,12 +50,12 @@ module azd_axi_req_pack (
   localparam [NW_W-1:0] WORDS_FIRST = FIRST_WORDS[NW_W-1:0];
   localparam [NW_W-1:0] WORDS_BEAT = AZD_PKT_BEAT_WORDS[NW_W-1:0];
   localparam [NW_W-1:0] WORDS_READ = AZD_PKT_REQ_WORDS[NW_W-1:0];
-  localparam [NW_W-1:0] WORDS_ONE = 5'd1;
+  localparam integer PAD_W = 12;
+  localparam [PAD_W-1:0] PAD_BEAT = 16;
   localparam [REL_W-1:0] REL_READ = READ_RESV[REL_W-1:0];
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_DATA = 2'd1;
-  localparam [1:0] ST_TRUNC = 2'd2;
   localparam [1:0] ST_DROP = 2'd3;
 
   input wire clk;
@@ -92,7 +92,7 @@ module azd_axi_req_pack (
   reg [1:0] pk_state_q;
   reg [LEN_W:0] pk_left_q;
   reg pk_stale_q;
-  reg pk_resv_q;
+  reg [PAD_W-1:0] pk_pad_q;
   reg pk_pref_w_q;
   reg [SEQ_W-1:0] pk_wr_done_q;
 
@@ -109,8 +109,10 @@ module azd_axi_req_pack (
 
   // one packet starts per cycle; reads and writes take turns when both can go
   wire pk_idle = pk_state_q == ST_IDLE;
-  wire pk_w_can = aq_w_valid && (aq_w_drop || (pk_tag_ok && pq_wr_ready));
-  wire pk_r_can = aq_r_valid && (aq_r_drop || (pk_tag_ok && pq_wr_ready));
+  wire pk_pad_busy = pk_pad_q != {PAD_W{1'b0}};
+  wire pk_send_ok = pk_tag_ok && pq_wr_ready && !pk_pad_busy;
+  wire pk_w_can = aq_w_valid && (aq_w_drop || pk_send_ok);
+  wire pk_r_can = aq_r_valid && (aq_r_drop || pk_send_ok);
   wire pk_pick_w = pk_idle && pk_w_can && (pk_pref_w_q || !pk_r_can);
   wire pk_pick_r = pk_idle && pk_r_can && !pk_pick_w;
 
@@ -128,20 +130,23 @@ module azd_axi_req_pack (
   wire pk_w_skip = pk_pick_w && aq_w_drop;
   wire pk_r_send = pk_pick_r && !aq_r_drop;
   wire pk_r_skip = pk_pick_r && aq_r_drop;
-  wire pk_trunc = (pk_state_q == ST_TRUNC) && pq_wr_ready;
+  wire pk_pad = pk_pad_busy && pq_wr_ready;
+  wire pk_pad_last = pk_pad_q <= PAD_BEAT;
   wire pk_left_one = pk_left_q == {{LEN_W{1'b0}}, 1'b1};
 
   assign aq_w_pop = pk_first || pk_w_skip;
   assign aq_r_pop = pk_pick_r;
-  assign pq_wr_valid = pk_first || pk_data || pk_r_send || pk_trunc;
+  assign pq_wr_valid = pk_first || pk_data || pk_r_send || pk_pad;
 
   // queue write words
   wire [WORD_W-1:0] pk_strb_word = {{(WORD_W - STRB_W) {1'b0}}, s_axi_wstrb};
   always @* begin
     pq_wr_data  = {AZD_BEAT_W{1'b0}};
-    pq_wr_words = WORDS_ONE;
-    pq_wr_last  = 1'b1;
-    if (pk_state_q == ST_DATA) begin
+    pq_wr_words = pk_pad_last ? pk_pad_q[NW_W-1:0] : PAD_BEAT[NW_W-1:0];
+    pq_wr_last  = pk_pad_last;
+    if (pk_pad_busy) begin
+      pq_wr_last = pk_pad_last;
+    end else if (pk_state_q == ST_DATA) begin
       pq_wr_data[DATA_W+:WORD_W] = pk_strb_word;
       pq_wr_data[DATA_W-1:0] = s_axi_wdata;
       pq_wr_words = WORDS_BEAT;
@@ -167,12 +172,11 @@ module azd_axi_req_pack (
     if (!ev_peer) begin
       if (pk_r_skip && aq_r_resv) pk_release = pk_r_need;
       else if (pk_w_skip && aq_w_resv) pk_release = {{(REL_W - 1) {1'b0}}, 1'b1};
-      else if (pk_trunc && pk_resv_q) pk_release = {{(REL_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  // a write cut short by a failure ends its packet with one zero word, so the completer
-  // sees a length that does not match the header, and its remaining beats are dropped
+  // a write cut short by a failure keeps its packet length: its remaining beats are taken
+  // and dropped, and zero words with zero strobes complete the packet
   wire pk_wr_end = (pk_first && (pk_w_len == {LEN_W{1'b0}})) || (pk_data && pk_left_one) ||
       (pk_drop_beat && pk_left_one);
 
@@ -181,7 +185,7 @@ module azd_axi_req_pack (
       pk_state_q <= ST_IDLE;
       pk_left_q <= {(LEN_W + 1) {1'b0}};
       pk_stale_q <= 1'b0;
-      pk_resv_q <= 1'b0;
+      pk_pad_q <= {PAD_W{1'b0}};
       pk_pref_w_q <= 1'b0;
       pk_wr_done_q <= {SEQ_W{1'b0}};
     end else begin
@@ -192,7 +196,6 @@ module azd_axi_req_pack (
           if (pk_first && (pk_w_len != {LEN_W{1'b0}})) begin
             pk_state_q <= ST_DATA;
             pk_left_q  <= {1'b0, pk_w_len};
-            pk_resv_q  <= aq_w_resv;
             pk_stale_q <= 1'b0;
           end else if (pk_w_skip) begin
             pk_state_q <= ST_DROP;
@@ -200,13 +203,12 @@ module azd_axi_req_pack (
           end
         end
         ST_DATA: begin
-          if (pk_stale_q) pk_state_q <= ST_TRUNC;
+          if (pk_stale_q) pk_state_q <= ST_DROP;
           else if (pk_data) begin
             pk_left_q <= pk_left_q - 1'b1;
             if (pk_left_one) pk_state_q <= ST_IDLE;
           end
         end
-        ST_TRUNC: if (pk_trunc) pk_state_q <= ST_DROP;
         default: begin
           if (pk_drop_beat) begin
             pk_left_q <= pk_left_q - 1'b1;
@@ -215,7 +217,11 @@ module azd_axi_req_pack (
         end
       endcase
       if (ev_fail && ((pk_state_q == ST_DATA) || pk_first)) pk_stale_q <= 1'b1;
-      if (ev_peer) pk_resv_q <= 1'b0;
+      if (pk_state_q == ST_DATA && pk_stale_q) begin
+        pk_pad_q <= {pk_left_q, 3'b000} + {{(PAD_W - LEN_W - 1) {1'b0}}, pk_left_q};
+      end else if (pk_pad) begin
+        pk_pad_q <= pk_pad_last ? {PAD_W{1'b0}} : pk_pad_q - PAD_BEAT;
+      end
     end
   end
 
