@@ -10,6 +10,9 @@ rtl/checkers/azd_link_mgr_chk.sv
 rtl/checkers/azd_rx_lists_chk.sv
 rtl/checkers/azd_rx_reasm_chk.sv
 rtl/checkers/azd_rx_rowpool_chk.sv
+rtl/checkers/azd_proto_rxbuf_chk.sv
+rtl/checkers/azd_axi_cpl_chk.sv
+rtl/checkers/azd_msg_chk.sv
 dv/tb/azd_tb_pkg.sv
 dv/tb/azd_ref_pkg.sv
 dv/tb/azd_phy_model.sv
