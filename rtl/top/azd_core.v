@@ -183,8 +183,6 @@ module azd_core (
   output wire [AZD_TDEST_W-1:0] m1_axis_tdest;
   output wire m1_axis_tuser;
   input wire [AZD_SLICE_CHANNELS-1:0] m1_chan_ready;
-  // the requester half is not wired yet
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire s_axi_awvalid;
   output wire s_axi_awready;
   input wire [AZD_AXI_ID_W-1:0] s_axi_awid;
@@ -222,7 +220,6 @@ module azd_core (
   output wire [AZD_AXI_DATA_W-1:0] s_axi_rdata;
   output wire [1:0] s_axi_rresp;
   output wire s_axi_rlast;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire m_axi_awvalid;
   input wire m_axi_awready;
   output wire [AZD_AXI_ID_W-1:0] m_axi_awid;
@@ -490,7 +487,7 @@ module azd_core (
 
   // protocol units
   localparam integer PB_W = 14;
-  /* verilator lint_off UNUSEDSIGNAL */
+  localparam integer RSP_ROWS = 192;
   wire [REC_W-1:0] axq_rec_bytes;
   wire axq_rec_end;
   wire axq_rec_sop;
@@ -509,7 +506,6 @@ module azd_core (
   wire sch_axc_rd_valid;
   wire [NW_W-1:0] sch_axc_rd_words;
   wire [AZD_BEAT_W-1:0] axc_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire mg_tx_valid;
   wire [AZD_DB_W-1:0] mg_tx_data;
   wire [1:0] pb_room;
@@ -1147,13 +1143,20 @@ module azd_core (
   // protocol units of the D2D build
   generate
     if (D2D != 0) begin : g_proto
-      /* verilator lint_off UNUSEDSIGNAL */
       wire cpl_pq_wr_valid;
       wire cpl_pq_wr_ready;
       wire [AZD_BEAT_W-1:0] cpl_pq_wr_data;
       wire [NW_W-1:0] cpl_pq_wr_words;
       wire cpl_pq_wr_last;
-      wire cpl_flush;
+      wire [NW_W-1:0] rsp_rd_avail;
+      wire [AZD_BEAT_W-1:0] rsp_rd_data;
+      wire [NW_W-1:0] rsp_rd_pop;
+      wire rsp_flush;
+      // the response buffer is reserved by the requester, so its room and fill are not used
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire rsp_room;
+      wire [PB_W-1:0] rsp_words;
+      wire [AZD_BEAT_WORDS-1:0] rsp_rd_eop;
       /* verilator lint_on UNUSEDSIGNAL */
 
       azd_axi_cpl u_axi_cpl (
@@ -1215,8 +1218,7 @@ module azd_core (
           .pq_wr_ready(cpl_pq_wr_ready),
           .pq_wr_data(cpl_pq_wr_data),
           .pq_wr_words(cpl_pq_wr_words),
-          .pq_wr_last(cpl_pq_wr_last),
-          .cpl_flush(cpl_flush)
+          .pq_wr_last(cpl_pq_wr_last)
       );
 
       azd_msg u_msg (
@@ -1248,27 +1250,111 @@ module azd_core (
           .db_rx_data(db_rx_data)
       );
 
-      // requester half and response queue join here; until then s_axi and both queues are idle
-      assign s_axi_awready = 1'b0;
-      assign s_axi_wready = 1'b0;
-      assign s_axi_bvalid = 1'b0;
-      assign s_axi_bid = {AZD_AXI_ID_W{1'b0}};
-      assign s_axi_bresp = 2'b00;
-      assign s_axi_arready = 1'b0;
-      assign s_axi_rvalid = 1'b0;
-      assign s_axi_rid = {AZD_AXI_ID_W{1'b0}};
-      assign s_axi_rdata = {AZD_AXI_DATA_W{1'b0}};
-      assign s_axi_rresp = 2'b00;
-      assign s_axi_rlast = 1'b0;
-      assign cpl_pq_wr_ready = 1'b0;
-      assign axq_rec_bytes = {REC_W{1'b0}};
-      assign axq_rec_end = 1'b0;
-      assign axq_rec_sop = 1'b0;
-      assign axq_rd_data = {AZD_BEAT_W{1'b0}};
-      assign axc_rec_bytes = {REC_W{1'b0}};
-      assign axc_rec_end = 1'b0;
-      assign axc_rec_sop = 1'b0;
-      assign axc_rd_data = {AZD_BEAT_W{1'b0}};
+      azd_axi_req u_axi_req (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .s_axi_awvalid(s_axi_awvalid),
+          .s_axi_awready(s_axi_awready),
+          .s_axi_awid(s_axi_awid),
+          .s_axi_awaddr(s_axi_awaddr),
+          .s_axi_awlen(s_axi_awlen),
+          .s_axi_awsize(s_axi_awsize),
+          .s_axi_awburst(s_axi_awburst),
+          .s_axi_awlock(s_axi_awlock),
+          .s_axi_awcache(s_axi_awcache),
+          .s_axi_awprot(s_axi_awprot),
+          .s_axi_awqos(s_axi_awqos),
+          .s_axi_wvalid(s_axi_wvalid),
+          .s_axi_wready(s_axi_wready),
+          .s_axi_wdata(s_axi_wdata),
+          .s_axi_wstrb(s_axi_wstrb),
+          .s_axi_wlast(s_axi_wlast),
+          .s_axi_bvalid(s_axi_bvalid),
+          .s_axi_bready(s_axi_bready),
+          .s_axi_bid(s_axi_bid),
+          .s_axi_bresp(s_axi_bresp),
+          .s_axi_arvalid(s_axi_arvalid),
+          .s_axi_arready(s_axi_arready),
+          .s_axi_arid(s_axi_arid),
+          .s_axi_araddr(s_axi_araddr),
+          .s_axi_arlen(s_axi_arlen),
+          .s_axi_arsize(s_axi_arsize),
+          .s_axi_arburst(s_axi_arburst),
+          .s_axi_arlock(s_axi_arlock),
+          .s_axi_arcache(s_axi_arcache),
+          .s_axi_arprot(s_axi_arprot),
+          .s_axi_arqos(s_axi_arqos),
+          .s_axi_rvalid(s_axi_rvalid),
+          .s_axi_rready(s_axi_rready),
+          .s_axi_rid(s_axi_rid),
+          .s_axi_rdata(s_axi_rdata),
+          .s_axi_rresp(s_axi_rresp),
+          .s_axi_rlast(s_axi_rlast),
+          .lm_link_up(lm_link_up),
+          .lm_link_fail(lm_link_fail),
+          .lm_peer_reset(lm_peer_reset),
+          .lm_epoch(lm_epoch),
+          .lm_peer_epoch(lm_peer_epoch),
+          .axq_rec_bytes(axq_rec_bytes),
+          .axq_rec_end(axq_rec_end),
+          .axq_rec_sop(axq_rec_sop),
+          .sch_axq_take_valid(sch_axq_take_valid),
+          .sch_axq_take_bytes(sch_axq_take_bytes),
+          .sch_axq_take_last(sch_axq_take_last),
+          .sch_axq_rd_valid(sch_axq_rd_valid),
+          .sch_axq_rd_words(sch_axq_rd_words),
+          .axq_rd_data(axq_rd_data),
+          .pb_rd_avail(rsp_rd_avail),
+          .pb_rd_data(rsp_rd_data),
+          .pb_rd_pop(rsp_rd_pop),
+          .pb_flush(rsp_flush)
+      );
+
+      azd_proto_rxbuf #(
+          .CHANNEL(AZD_CH_AXI_RSP),
+          .ROWS(RSP_ROWS)
+      ) u_rsp_buf (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .cw_valid(cw_valid),
+          .cw_data(cw_data),
+          .cw_seg_v(cw_seg_v),
+          .cw_seg_ch(cw_seg_ch),
+          .cw_seg_lo(cw_seg_lo),
+          .cw_seg_n(cw_seg_n),
+          .cw_seg_first(cw_seg_first),
+          .cw_seg_sop(cw_seg_sop),
+          .cw_seg_last(cw_seg_last),
+          .cw_seg_eop(cw_seg_eop),
+          .cw_seg_err(cw_seg_err),
+          .cw_abort(cw_abort),
+          .pb_room(rsp_room),
+          .pb_words(rsp_words),
+          .pb_rd_avail(rsp_rd_avail),
+          .pb_rd_data(rsp_rd_data),
+          .pb_rd_eop(rsp_rd_eop),
+          .pb_rd_pop(rsp_rd_pop),
+          .pb_flush(rsp_flush)
+      );
+
+      azd_proto_txq u_rsp_txq (
+          .clk(clk),
+          .rst_n(core_rst_n),
+          .pq_wr_valid(cpl_pq_wr_valid),
+          .pq_wr_ready(cpl_pq_wr_ready),
+          .pq_wr_data(cpl_pq_wr_data),
+          .pq_wr_words(cpl_pq_wr_words),
+          .pq_wr_last(cpl_pq_wr_last),
+          .pq_rec_bytes(axc_rec_bytes),
+          .pq_rec_end(axc_rec_end),
+          .pq_rec_sop(axc_rec_sop),
+          .sch_take_valid(sch_axc_take_valid),
+          .sch_take_bytes(sch_axc_take_bytes),
+          .sch_take_last(sch_axc_take_last),
+          .sch_rd_valid(sch_axc_rd_valid),
+          .sch_rd_words(sch_axc_rd_words),
+          .pq_rd_data(axc_rd_data)
+      );
     end else begin : g_no_proto
       assign s_axi_awready = 1'b0;
       assign s_axi_wready = 1'b0;

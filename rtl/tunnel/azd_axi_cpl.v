@@ -57,11 +57,11 @@ module azd_axi_cpl (
     pq_wr_ready,
     pq_wr_data,
     pq_wr_words,
-    pq_wr_last,
-    cpl_flush
+    pq_wr_last
 );
 
   `include "azd_defs.vh"
+  `include "azd_axi_pkt.vh"
 
   localparam integer SEGS = 3;
   localparam integer N_W = AZD_POS_W + 1;
@@ -76,15 +76,18 @@ module azd_axi_cpl (
   localparam integer REQ_ROWS = 512;
 
   // header word fields
-  localparam integer HDR_WRITE = 63;
-  localparam integer HDR_ID = 56;
-  localparam integer HDR_LEN = 48;
-  localparam integer HDR_SIZE = 45;
-  localparam integer HDR_BURST = 43;
-  localparam integer HDR_LOCK = 42;
-  localparam integer HDR_CACHE = 38;
-  localparam integer HDR_PROT = 35;
-  localparam integer HDR_QOS = 31;
+  localparam integer HDR_WRITE = AZD_HDR_WRITE;
+  localparam integer HDR_ID = AZD_HDR_ID_LO;
+  localparam integer HDR_LEN = AZD_HDR_LEN_LO;
+  localparam integer HDR_SIZE = AZD_HDR_SIZE_LO;
+  localparam integer HDR_BURST = AZD_HDR_BURST_LO;
+  localparam integer HDR_LOCK = AZD_HDR_LOCK;
+  localparam integer HDR_CACHE = AZD_HDR_CACHE_LO;
+  localparam integer HDR_PROT = AZD_HDR_PROT_LO;
+  localparam integer HDR_QOS = AZD_HDR_QOS_LO;
+  // the requester's epoch and tag, returned unchanged in the response header
+  localparam integer HDR_ECHO = AZD_HDR_TAG_LO;
+  localparam integer ECHO_W = AZD_HDR_EPOCH_LO + AZD_HDR_EPOCH_W - AZD_HDR_TAG_LO;
 
   // request record
   localparam integer RQ_WRITE = 0;
@@ -96,7 +99,8 @@ module azd_axi_cpl (
   localparam integer RQ_CACHE = RQ_LOCK + 1;
   localparam integer RQ_PROT = RQ_CACHE + 4;
   localparam integer RQ_QOS = RQ_PROT + 3;
-  localparam integer RQ_ADDR = RQ_QOS + 4;
+  localparam integer RQ_ECHO = RQ_QOS + 4;
+  localparam integer RQ_ADDR = RQ_ECHO + ECHO_W;
   localparam integer RQ_W = RQ_ADDR + ADDR_W;
   localparam integer RQ_DEPTH = 4;
   localparam integer RQ_PTR_W = 2;
@@ -178,12 +182,8 @@ module azd_axi_cpl (
   output reg [AZD_BEAT_W-1:0] pq_wr_data;
   output reg [N_W-1:0] pq_wr_words;
   output reg pq_wr_last;
-  output wire cpl_flush;
 
   integer i;
-
-  // a new far epoch empties every stage that holds requests not yet issued
-  assign cpl_flush = lm_peer_reset;
 
   // request buffer
   wire [N_W-1:0] cp_avail;
@@ -219,7 +219,7 @@ module azd_axi_cpl (
       .pb_rd_data(cp_head),
       .pb_rd_eop(cp_head_eop),
       .pb_rd_pop(cp_pop),
-      .pb_flush(cpl_flush)
+      .pb_flush(lm_peer_reset)
   );
 
   // parser: a header and address, or one write data beat, per cycle
@@ -273,6 +273,7 @@ module azd_axi_cpl (
     rq_new[RQ_CACHE+:4] = cp_hdr[HDR_CACHE+:4];
     rq_new[RQ_PROT+:3] = cp_hdr[HDR_PROT+:3];
     rq_new[RQ_QOS+:4] = cp_hdr[HDR_QOS+:4];
+    rq_new[RQ_ECHO+:ECHO_W] = cp_hdr[HDR_ECHO+:ECHO_W];
     rq_new[RQ_ADDR+:ADDR_W] = cp_addr;
   end
 
@@ -502,6 +503,7 @@ module azd_axi_cpl (
   reg [SLOTS-1:0] tr_valid;
   reg [SLOTS-1:0] tr_stale;
   reg [LEN_W-1:0] tr_len[0:SLOTS-1];
+  reg [ECHO_W-1:0] tr_echo[0:SLOTS-1];
   reg [SLOT_W-1:0] tr_next[0:SLOTS-1];
   reg [LISTS-1:0] ls_busy;
   reg [SLOT_W-1:0] ls_head[0:LISTS-1];
@@ -521,17 +523,21 @@ module azd_axi_cpl (
   wire bl_stale = tr_stale[bl_slot];
   wire rl_stale = tr_stale[rl_slot];
   wire [LEN_W-1:0] rl_len = tr_len[rl_slot];
+  wire [ECHO_W-1:0] rl_echo = tr_echo[rl_slot];
+  wire [ECHO_W-1:0] bl_echo = tr_echo[bl_slot];
 
-  // responses to the transmit queue; a read packet is never broken by a write response
+  // responses to the transmit queue; a read packet is never broken by a write response, and
+  // one already started is finished after a new epoch, because the queue cannot drop half a
+  // packet and the far requester discards it by its tag
   reg rs_open;
   wire bc_have = (bc_count != 0);
   wire rc_have = (rc_count != 0);
   wire rs_b_want = bc_have && !bl_stale;
   wire rs_send_ok = pq_wr_ready && !lm_peer_reset;
   wire rs_b_send = rs_b_want && rs_send_ok && !rs_open;
-  wire rs_r_go = rc_have && !rl_stale && rs_send_ok && (rs_open || !rs_b_want);
+  wire rs_r_go = rc_have && rs_send_ok && (rs_open || (!rl_stale && !rs_b_want));
   assign bc_pop = (bc_have && bl_stale) || rs_b_send;
-  assign rc_pop = (rc_have && rl_stale) || rs_r_go;
+  assign rc_pop = (rc_have && rl_stale && !rs_open) || rs_r_go;
   wire bl_done = bc_pop;
   wire rl_done = rc_pop && rc_last;
 
@@ -550,6 +556,7 @@ module azd_axi_cpl (
       end else begin
         pq_wr_data[HDR_ID+:ID_W] = rc_id;
         pq_wr_data[HDR_LEN+:LEN_W] = rl_len;
+        pq_wr_data[HDR_ECHO+:ECHO_W] = rl_echo;
         pq_wr_data[AZD_WORD_W+:DATA_W] = rc_data;
         pq_wr_data[AZD_WORD_W+DATA_W+:AZD_WORD_W] = {{AZD_WORD_W - 2{1'b0}}, rc_resp};
         pq_wr_words = BEAT_WORDS[N_W-1:0] + 1'b1;
@@ -559,6 +566,7 @@ module azd_axi_cpl (
       pq_wr_last = 1'b1;
       pq_wr_data[HDR_WRITE] = 1'b1;
       pq_wr_data[HDR_ID+:ID_W] = bc_id;
+      pq_wr_data[HDR_ECHO+:ECHO_W] = bl_echo;
       pq_wr_data[1:0] = bc_resp;
       pq_wr_words = 5'd1;
     end
@@ -581,10 +589,7 @@ module azd_axi_cpl (
       tr_count <= tr_count + {{SLOT_W{1'b0}}, is_go} - {{SLOT_W{1'b0}}, bl_done} -
           {{SLOT_W{1'b0}}, rl_done};
       if (rs_r_go) rs_open <= !rc_last;
-      if (lm_peer_reset) begin
-        tr_stale <= tr_valid;
-        rs_open  <= 1'b0;
-      end
+      if (lm_peer_reset) tr_stale <= tr_valid;
       if (bl_done) begin
         tr_valid[bl_slot] <= 1'b0;
         if (ls_tail[bl_list] == bl_slot) ls_busy[bl_list] <= 1'b0;
@@ -606,6 +611,7 @@ module azd_axi_cpl (
     if (rl_done && (ls_tail[rl_list] != rl_slot)) ls_head[rl_list] <= tr_next[rl_slot];
     if (is_go) begin
       tr_len[tr_free]  <= rq_head[RQ_LEN+:LEN_W];
+      tr_echo[tr_free] <= rq_head[RQ_ECHO+:ECHO_W];
       ls_tail[is_list] <= tr_free;
       if (is_empty) ls_head[is_list] <= tr_free;
       else tr_next[is_tail] <= tr_free;
