@@ -30,7 +30,10 @@ AXI response buffer    3072         words  reserved   none       none
 A pool row is 16 words, and a beat takes at most one row in each slice. The
 pools, AXI request buffer and doorbell buffer exist in D2D, the pools alone
 in C2C. The pool and AXI request thresholds are the registers POOL_THRESH and
-PROTO_THRESH, and their reset values are the figures above. The doorbell
+PROTO_THRESH, and their reset values are the figures above. The AXI request
+buffer holds up to 8192 words, and the amount compared with the 12-bit
+PROTO_THRESH fields is held at 4095 above that value, so the buffer stays
+at XOFF however full it is. The doorbell
 thresholds are fixed and hold for every unacknowledged limit.
 
 A buffer turns XOFF when the amount it holds reaches its XOFF threshold and
@@ -191,7 +194,10 @@ guarantees that no pool overflows.
 Commit guard
 ~~~~~~~~~~~~
 
-The commit stage never writes a beat that a buffer cannot take. In D2D it
+The commit stage never writes a beat that a buffer cannot take. It checks
+both slice pools and, in D2D, the AXI request buffer and the doorbell buffer
+for every beat that holds words of their channels. The AXI response buffer
+is not checked, because the reservation keeps room for every response. In D2D it
 discards the beat and everything after the commit point and asks for a
 replay, as for a receive error. This counts POOL_GUARD but not as a failed
 attempt toward a retrain. In C2C the beat is dropped and every open packet

@@ -313,8 +313,15 @@ m_axi_rlast       1     in   ignored   last read beat
 The completer issues requests in the order they arrive on the link, with the
 far requester's ID. It has at most 32 transactions outstanding, which is
 never more than the far requester allows. Write data follows its address in
-order. BREADY and RREADY are high while the response transmit queue has
-room.
+order, and WVALID of a write is raised only after its address has been
+accepted. The memory on ``m_axi`` must therefore accept a write address
+without waiting for its data. BREADY and RREADY are high while the response
+transmit queue has room.
+
+The completer requires read data interleaving depth 1: once the memory has
+returned the first beat of a read, it returns the beats of that read up to
+RLAST before any beat of another read. A read response leaves on the link as
+one packet, and packets of one channel cannot interleave.
 
 The completer tags every request with the far side's reset epoch. When the
 far side is reset, the completer drops the requests of the old epoch that it
@@ -344,7 +351,10 @@ packer's next burst boundary, ahead of bursts already read, at most one
 message per beat. While channel 66 is at XON, a message therefore waits only
 for the rest of the burst being sent, within the budget of :doc:`pipeline`.
 Messages in flight when the far side is reset are lost, and the PEER_RESET
-interrupt reports the event.
+interrupt reports the event. In flight means placed in a beat that the far
+side had not committed, or received and not yet presented on ``db_rx``. A
+message still waiting in the doorbell register is sent after the link comes
+back, and one already presented on ``db_rx`` stays until it is taken.
 
 Out-of-band flow control
 ------------------------

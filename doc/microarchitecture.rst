@@ -332,3 +332,115 @@ reg_quantum            804    QUANTUM table, 12 bits per channel
 Counter events arrive on ``cnt_ev``, one bit per counter in the order of
 ``azd_regmap.vh``, each a one-cycle pulse. Interrupt events arrive on
 ``int_ev`` in the order of the interrupt sources.
+
+Protocol units
+--------------
+
+The AXI4 tunnel and the doorbell exist in the D2D build only. Channels 64 to
+66 are filled from the commit bus into receive buffers of their own, so they
+never use the slice pools. The far requester's channel 64 feeds the
+completer, the far completer's channel 65 feeds the requester, and channel
+66 feeds the doorbell.
+
+Protocol receive buffer
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``azd_proto_rxbuf`` holds the words of one channel (parameter ``CHANNEL``)
+in 16 banks of ``ROWS`` rows, each bank an ``azd_ram_1r1w`` of 64-bit words
+with a 1-bit end flag beside it. Word ``a`` of the channel stream is placed
+in bank ``a mod 16``, so any 16 consecutive words can be written or read in
+one cycle.
+
+======  ====  =============  =============================================
+Buffer  Rows  Words          Instance
+======  ====  =============  =============================================
+64      512   8192           AXI request buffer, inside ``azd_axi_cpl``
+65      192   3072           AXI response buffer, in ``azd_core``
+66      32    512            doorbell buffer, inside ``azd_msg``
+======  ====  =============  =============================================
+
+================  =====  ===  ===============================================
+Signal            Width  Dir  Meaning
+================  =====  ===  ===============================================
+cw_*              -      in   the commit bus
+pb_room           1      out  from a flop: two more beats of the channel fit
+pb_words          14     out  words held, for thresholds
+pb_rd_avail       5      out  words at the head, 0 to 16, from a flop
+pb_rd_data        1024   out  head words, word 0 the oldest, from a flop
+pb_rd_eop         16     out  bit ``i``: head word ``i`` ends its packet
+pb_rd_pop         5      in   words taken this cycle, 0 to ``pb_rd_avail``
+pb_flush          1      in   drop every word held (new far epoch)
+================  =====  ===  ===============================================
+
+The write side takes the segments of its channel from each committed beat,
+up to three, and writes their words in stream order in the same cycle. Each
+segment's words are rotated once so that every bank finds its word at its
+own index. A burst of a packet is taken only if the packet was opened with
+SOP after the last flush, so the tail of a packet cut by a far reset is
+dropped.
+
+The last word of a burst that is still open at the end of a beat is written
+but not yet readable, because only the closing control word says whether it
+ends the packet. When the close arrives with no words of its own, the end
+flag of that word is written alone. ``pb_room`` is computed from the
+occupancy after the writes of the cycle and reserves two beats, the one the
+commit stage may emit in the cycle it samples ``pb_room`` and the one still
+on the bus. A beat holds at most one doorbell word, so the doorbell buffer
+reserves two words.
+
+The read side has two registered stages. A prefetch window of 16 words, one
+per bank, holds the words that follow the head, and the head holds up to 16
+words shifted so that word 0 is the oldest. In every cycle the head drops
+the words popped and refills from the window, and the banks refill the
+window positions that were emptied. The read side therefore sustains 16
+words per cycle. A word written in cycle ``t`` is at the head in cycle
+``t + 3`` at the earliest.
+
+Completer
+~~~~~~~~~
+
+``azd_axi_cpl`` contains the channel 64 buffer and turns its packets into
+transactions on ``m_axi``. A parser takes from the head either a header
+and address (2 words) or one write data beat (9 words) per cycle. Requests
+enter a 4-entry request FIFO in link order, and write data a 4-entry data
+FIFO.
+
+The head of the request FIFO is issued into the AW or AR output register
+when that register is free and fewer than 32 transactions are outstanding.
+Requests are presented in link order. Each issued transaction takes one of
+32 slots, which records its length and the request tag, and is appended to
+the list of its direction and ID. A write's data leaves only after its
+address has been accepted, with WLAST set on beat ``AWLEN + 1`` counted from
+a FIFO of the issued write lengths.
+
+B and R responses are captured into two-entry buffers, so BREADY and RREADY
+come from flops and stay high while the response path keeps up. The head of
+the list of the response's direction and ID names its transaction. A read
+response is written to the channel 65 queue as one packet: the header with
+ID, LEN and the request tag on the first beat (10 words), then 9 words per
+beat. A write response is one word. A write response waits while a read
+packet is open in the queue, because packets of one channel cannot
+interleave. Responses are sent with AXI read data interleaving depth 1,
+which the port requires.
+
+On ``lm_peer_reset`` the channel 64 buffer, the parser and both FIFOs are
+emptied, and every slot in use is marked stale. Transactions in the AW, AR
+and W registers and those already accepted run to their end on ``m_axi``.
+The writes whose data had not all been sent are finished with WSTRB zero
+from the FIFO of issued write lengths. Responses of stale slots are dropped,
+except the rest of a read packet already started in the queue, which is
+finished because the queue cannot remove half a packet. Its header carries
+the old request tag, and the far requester discards it.
+
+Doorbell
+~~~~~~~~
+
+``azd_msg`` holds one message in a send register. ``db_tx_ready`` is high
+while the register is empty, and the register is handed to the packer's
+message slot through ``mg_tx_valid`` and ``pk_mg_ready``. A message still in
+the send register at a peer reset is sent in the new epoch.
+
+Received messages go through the channel 66 buffer into the ``db_rx``
+output register, one per cycle. The buffer is flushed on a peer reset. A
+message already presented on ``db_rx`` stays until it is taken, since the
+port must not withdraw it.
