@@ -429,7 +429,7 @@ strobe       63:0 WSTRB
 response     1:0 RRESP
 ===========  =================================================================
 
-Header bits not named are 0. In a response SIZE to EPOCH are 0, and LEN is 0
+Header bits not named are 0. In a response SIZE to QOS are 0, and LEN is 0
 for a write. BRESP is 0 in a request and in a read response.
 
 EPOCH and TAG keep requests and responses of one epoch or generation from
@@ -438,10 +438,10 @@ side's reset epoch as the requester last saw it, and TAG is the requester's
 own epoch in bits 27:25 followed by its failure generation in bits 24:22.
 The generation runs from 1 to 7 and advances on every peer reset and every
 entry to FAIL, so TAG is never 0. The completer discards a request whose
-EPOCH differs from its own epoch without issuing it. It copies TAG from the request into
-every response packet of that request. The requester reads and drops a
-response whose TAG differs from its current tag. A response with TAG 0 is
-taken as current.
+EPOCH differs from its own epoch without issuing it, and copies EPOCH and
+TAG from the request into every response packet of that request. The
+requester reads and drops a response whose TAG differs from its current
+tag, and ignores EPOCH. A response with TAG 0 is taken as current.
 
 A write of ``n`` beats is ``2 + 9n`` words and a read request 2 words. A
 write response is 1 word and a read response of ``n`` beats ``1 + 9n`` words,
