@@ -405,6 +405,13 @@ takes ``n + 1`` cycles of the buffer. Responses leave in the order they
 arrive, which keeps the AXI4 order per ID, because the completer issues
 requests in link order. The words popped release their reservation.
 
+The unit bench ``dv/unit/axi_req`` (``make test``, test ``axi_req_rate``)
+measures the requester alone with a scheduler model that reads 16 words per
+cycle and a far side that answers after 30 cycles. With 16-beat full-width
+INCR bursts on 16 IDs and every ready high, writes take 1.000 W beats per
+cycle and reads return 0.941 R beats per cycle, the header cycle of each
+read being the difference.
+
 Failures
 ~~~~~~~~
 
