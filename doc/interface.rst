@@ -241,9 +241,12 @@ free, and in alternate cycles when one is. AXI4 gives no order between reads
 and writes, and none is promised.
 
 Requests are sent only once the link has been up after the requester's own
-reset, so addresses taken before that wait, and WREADY stays low until then.
-A read request waits while the data of a write is being sent, so a master
-that holds back write data delays its later reads.
+reset, so addresses taken before that wait, and WREADY stays low until then
+unless the link has failed. A read request waits while the data of a write
+is being sent, so a master that holds back write data delays its later
+reads. AWREADY and ARREADY also stay low while the requester's table of 64
+transactions in acceptance order is full, which needs one transaction to
+stay open while 63 younger ones complete.
 
 Responses with the same ID return in request order, separately for reads
 and writes, as AXI4 requires. The tunnel keeps requests in order on one
@@ -266,17 +269,20 @@ A write ended with SLVERR still takes all its write data beats before the
 response. A read ended with SLVERR returns ``ARLEN + 1`` beats with RRESP
 SLVERR and RDATA zero. A read whose first beats have already been returned
 completes its remaining beats with SLVERR. Responses still held in the
-response buffer when the failure is seen are replaced by SLVERR too. SLVERR responses leave in the order the requests
-were accepted, and live responses wait until all of them have left.
+response buffer when the failure is seen are replaced by SLVERR too. SLVERR
+responses leave in the order the requests were accepted, and live responses
+wait until all of them have left.
 
 A request ended with SLVERR is never executed afterwards by a far side of a
 new epoch. Requests not yet sent are dropped, a write being sent completes
 its packet with WSTRB zero, and every request carries the far epoch it was
-meant for, which a completer of another epoch refuses (:doc:`link_format`). A link
-failure keeps the epochs, so a request that had already entered the
+meant for, which a completer of another epoch refuses (:doc:`link_format`).
+A link failure keeps the epochs, so a request that had already entered the
 transmit path when the link failed can still execute when the link returns,
-after its SLVERR. Its response is then recognized by its tag and dropped. While the link is down for a retrain or a degrade,
-requests are accepted up to the limits above and wait, and none is lost.
+after its SLVERR. Its response is then recognized by its tag and dropped.
+
+While the link is down for a retrain or a degrade, requests are accepted up
+to the limits above and wait, and none is lost.
 
 Completer port
 ~~~~~~~~~~~~~~
