@@ -368,17 +368,19 @@ Acceptance
 
 The requester counts the outstanding transactions and the reserved response
 words. Both limits are checked from registers that already include the
-transfers of the previous cycle, so AWREADY depends on registers only, and
-ARREADY adds one comparison of ``9 x ARLEN`` with the registered free room.
+transfers of the previous cycle, so AWREADY depends on registers and
+``lm_link_fail`` only, and ARREADY adds one comparison of ``9 x ARLEN``
+with the registered free room.
 A read is checked against the room left after a write taken in the same
 cycle, which costs one word of margin. While the link is in FAIL a request
 is taken without a reservation.
 
 Every transaction taken is entered into a ring of 64 entries in acceptance
 order, with its ID, type, ARLEN and its rank among the open transactions of
-its ID and type. Per ID and type, a count of issued and of completed
-transactions is kept, and a transaction is open while its rank has not been
-passed by the completed count. The oldest entry leaves the ring once it has
+its ID and type, and for a write its rank among all writes. Per ID and
+type, a count of issued and of completed transactions is kept, and a
+transaction is open while its rank has not been passed by the completed
+count. Ranks are 7 bits wide, which covers the ring. The oldest entry leaves the ring once it has
 completed. AWREADY and ARREADY are also low when the ring is full, which
 happens only when one transaction stays open while 63 younger ones complete.
 
