@@ -80,6 +80,7 @@ module azd_axi_req (
   localparam integer RING_W = 6;
   localparam integer OUT_W = 6;
   localparam integer RESV_W = 13;
+  localparam integer REL_W = 12;
   localparam integer RSP_WORDS = RSP_ROWS * AZD_BEAT_WORDS;
   localparam integer OUT_MAX = AZD_AXI_MAX_OUTSTANDING;
   localparam integer RING_MAX = 1 << RING_W;
@@ -224,7 +225,7 @@ module azd_axi_req (
   reg [OUT_W-1:0] rq_out_q;
   reg [SEQ_W-1:0] rq_aw_cnt_q;
   wire [NW_W-1:0] rs_release;
-  wire [11:0] pk_release;
+  wire [REL_W-1:0] pk_release;
   wire [RING_W:0] rs_ring_used;
   wire rs_b_done;
   wire rs_r_done;
