@@ -1,0 +1,505 @@
+`timescale 1ns / 1ps
+
+module tb;
+
+  localparam int Words = 16;
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #1 clk = ~clk;
+
+  // commit bus
+  logic cw_valid;
+  logic [1023:0] cw_data;
+  logic [2:0] cw_seg_v, cw_seg_first, cw_seg_sop, cw_seg_last, cw_seg_eop;
+  logic [20:0] cw_seg_ch;
+  logic [11:0] cw_seg_lo;
+  logic [14:0] cw_seg_n;
+  logic cpl_room;
+  logic [13:0] cpl_req_words;
+  logic peer_reset;
+
+  // m_axi
+  logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, arlock, rvalid, rready, rlast;
+  logic [5:0] awid, bid, arid, rid;
+  logic [47:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, awqos, arcache, arqos;
+  logic [511:0] wdata, rdata;
+  logic [63:0] wstrb;
+
+  // response queue
+  logic pq_wr_valid, pq_wr_ready, pq_wr_last;
+  logic [1023:0] pq_wr_data;
+  logic [4:0] pq_wr_words;
+
+  azd_axi_cpl dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cw_valid(cw_valid),
+      .cw_data(cw_data),
+      .cw_seg_v(cw_seg_v),
+      .cw_seg_ch(cw_seg_ch),
+      .cw_seg_lo(cw_seg_lo),
+      .cw_seg_n(cw_seg_n),
+      .cw_seg_first(cw_seg_first),
+      .cw_seg_sop(cw_seg_sop),
+      .cw_seg_last(cw_seg_last),
+      .cw_seg_eop(cw_seg_eop),
+      .cw_seg_err(3'b000),
+      .cw_abort(1'b0),
+      .cpl_room(cpl_room),
+      .cpl_req_words(cpl_req_words),
+      .lm_peer_reset(peer_reset),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awlock(awlock),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot(awprot),
+      .m_axi_awqos(awqos),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arlock(arlock),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot(arprot),
+      .m_axi_arqos(arqos),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .pq_wr_valid(pq_wr_valid),
+      .pq_wr_ready(pq_wr_ready),
+      .pq_wr_data(pq_wr_data),
+      .pq_wr_words(pq_wr_words),
+      .pq_wr_last(pq_wr_last)
+  );
+
+  int errors;
+  int mode;
+  int ready_permille;
+  int queue_permille;
+  int count;
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 10) $display("TEST FAILED: [%0t] %s", $time, msg);
+  endtask
+
+  // reference: far memory of 64-byte lines, expected requests and responses
+  typedef struct {
+    bit write;
+    int id;
+    int len;
+    longint unsigned addr;
+    int tag;
+  } req_t;
+
+  bit [511:0] memory[longint unsigned];
+  bit [511:0] ref_memory[longint unsigned];
+  req_t sent[$];
+  req_t aw_seen[$];
+  req_t ar_seen[$];
+  longint unsigned rsp_words[$];
+  bit [511:0] w_data[$];
+  bit [63:0] w_strb[$];
+
+  function automatic bit [511:0] line(longint unsigned a);
+    return memory.exists(a) ? memory[a] : {8{a}};
+  endfunction
+
+  // request packets as words, one packet per burst up to 32 words
+  longint unsigned stream[$];
+  bit stream_sop[$];
+  bit stream_eop[$];
+
+  function automatic void add_request(bit write, int id, int len, longint unsigned addr, int tag);
+    longint unsigned hdr;
+    req_t r;
+    bit [511:0] d;
+    bit [63:0] s;
+    int first;
+    hdr = 0;
+    hdr[63] = write;
+    hdr[61:56] = 6'(id);
+    hdr[55:48] = 8'(len);
+    hdr[47:45] = 3'd6;
+    hdr[44:43] = 2'b01;
+    hdr[27:22] = 6'(tag);
+    first = stream.size();
+    stream.push_back(hdr);
+    stream.push_back(addr);
+    if (write)
+      for (int b = 0; b <= len; b++) begin
+        d = {
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        };
+        s = {$urandom, $urandom};
+        for (int j = 0; j < 8; j++) stream.push_back(d[64*j+:64]);
+        stream.push_back(s);
+        w_data.push_back(d);
+        w_strb.push_back(s);
+        begin
+          bit [511:0] old;
+          old = ref_memory.exists(addr + 64 * b) ? ref_memory[addr+64*b] : line(addr + 64 * b);
+          for (int i = 0; i < 64; i++) if (s[i]) old[8*i+:8] = d[8*i+:8];
+          ref_memory[addr+64*b] = old;
+        end
+      end
+    for (int i = first; i < stream.size(); i++) begin
+      stream_sop.push_back(i == first);
+      stream_eop.push_back(i == stream.size() - 1);
+    end
+    r = '{write: write, id: id, len: len, addr: addr, tag: tag};
+    sent.push_back(r);
+  endfunction
+
+  // beats: a burst word opens each burst of at most 32 words and closes the one before
+  int burst_left;
+  bit burst_open;
+  bit burst_started;
+  bit burst_sop;
+  task automatic next_beat();
+    int seg;
+    logic [2:0] v, f, sp, l, e;
+    logic [  14:0] n;
+    logic [  11:0] lo;
+    logic [1023:0] data;
+    v = 0;
+    f = 0;
+    sp = 0;
+    l = 0;
+    e = 0;
+    n = 0;
+    lo = 0;
+    seg = 0;
+    data = '0;
+    if (burst_open) begin
+      f[0]  = !burst_started;
+      sp[0] = burst_sop && !burst_started;
+    end
+    for (int pos = 0; pos < Words; pos++) begin
+      if (burst_open && (burst_left == 0 || stream.size() == 0)) begin
+        // control word: closes the burst, and opens the next one if a slot is left
+        l[seg] = 1;
+        e[seg] = (burst_left == 0) ? last_eop : 0;
+        v[seg] = 1;
+        burst_open = 0;
+        data[64*pos+:64] = 64'hc0de;
+        if (stream.size() > 0 && seg < 2) begin
+          seg++;
+          burst_open = 1;
+          burst_left = 32;
+          f[seg] = 1;
+          sp[seg] = stream_sop[0];
+          burst_sop = stream_sop[0];
+          burst_started = 0;
+          lo[4*seg+:4] = 4'((pos + 1) % 16);
+        end
+        continue;
+      end
+      if (!burst_open) begin
+        if (stream.size() > 0 && seg < 2) begin
+          seg++;
+          burst_open = 1;
+          burst_left = 32;
+          f[seg] = 1;
+          sp[seg] = stream_sop[0];
+          burst_sop = stream_sop[0];
+          burst_started = 0;
+          lo[4*seg+:4] = 4'((pos + 1) % 16);
+        end
+        data[64*pos+:64] = 64'hc0de;
+        continue;
+      end
+      data[64*pos+:64] = stream.pop_front();
+      last_eop = stream_eop.pop_front();
+      void'(stream_sop.pop_front());
+      n[5*seg+:5] = n[5*seg+:5] + 1;
+      v[seg] = 1;
+      burst_started = 1;
+      burst_left--;
+      if (last_eop) burst_left = 0;
+    end
+    cw_seg_v <= v;
+    cw_seg_first <= f;
+    cw_seg_sop <= sp;
+    cw_seg_last <= l;
+    cw_seg_eop <= e;
+    cw_seg_n <= n;
+    cw_seg_lo <= lo;
+    cw_seg_ch <= {7'd64, 7'd64, 7'd64};
+    cw_data <= data;
+  endtask
+  bit   last_eop;
+
+  // memory: random ready, responses in order, one read at a time
+  req_t b_queue  [$];
+  req_t r_queue  [$];
+  int   r_beat;
+  int   w_beat;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) begin
+        aw_seen.push_back('{write: 1, id: awid, len: awlen, addr: awaddr, tag: 0});
+        if (awsize != 3'd6 || awburst != 2'b01) fail("AW attributes not carried");
+      end
+      if (arvalid && arready) begin
+        ar_seen.push_back('{write: 0, id: arid, len: arlen, addr: araddr, tag: 0});
+        r_queue.push_back('{write: 0, id: arid, len: arlen, addr: araddr, tag: 0});
+      end
+      if (wvalid && wready) begin
+        req_t head;
+        bit [511:0] old;
+        if (aw_seen.size() == 0) fail("W before AW");
+        head = aw_seen[0];
+        old  = line(head.addr + 64 * w_beat);
+        for (int i = 0; i < 64; i++) if (wstrb[i]) old[8*i+:8] = wdata[8*i+:8];
+        memory[head.addr+64*w_beat] = old;
+        if (wlast != (w_beat == head.len)) fail("WLAST misplaced");
+        if (w_beat == head.len) begin
+          b_queue.push_back(head);
+          void'(aw_seen.pop_front());
+          w_beat = 0;
+        end else w_beat++;
+      end
+      if (bvalid && bready) bvalid <= 0;
+      if ((!bvalid || bready) && b_queue.size() > 0) begin
+        bvalid <= 1;
+        bid <= 6'(b_queue[0].id);
+        bresp <= 2'(b_queue[0].id);
+        void'(b_queue.pop_front());
+      end
+      if (!rvalid || rready) begin
+        if (r_queue.size() > 0 && $urandom_range(999) < ready_permille) begin
+          rvalid <= 1;
+          rid <= 6'(r_queue[0].id);
+          rdata <= line(r_queue[0].addr + 64 * r_beat);
+          rresp <= 2'(r_beat);
+          rlast <= (r_beat == r_queue[0].len);
+          if (r_beat == r_queue[0].len) begin
+            void'(r_queue.pop_front());
+            r_beat = 0;
+          end else r_beat++;
+        end else rvalid <= 0;
+      end
+    end else begin
+      bvalid <= 0;
+      rvalid <= 0;
+      r_beat = 0;
+      w_beat = 0;
+    end
+    awready <= $urandom_range(999) < ready_permille;
+    wready <= $urandom_range(999) < ready_permille;
+    arready <= $urandom_range(999) < ready_permille;
+    pq_wr_ready <= $urandom_range(999) < queue_permille;
+  end
+
+  // expected response stream, built from the reference memory in request order per ID
+  longint unsigned got[$];
+  int packets_seen;
+  always @(posedge clk) begin
+    if (rst_n && pq_wr_valid && pq_wr_ready) begin
+      for (int i = 0; i < pq_wr_words; i++) got.push_back(pq_wr_data[64*i+:64]);
+      if (pq_wr_last) packets_seen++;
+    end
+  end
+
+  // rates
+  int w_beats, w_first, w_last_cycle, r_beats, r_first, r_last_cycle, cycle;
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle == 200000) begin
+      fail($sformatf(
+           "time-out: %0d words left to send, %0d of %0d answered",
+           stream.size(),
+           packets_seen,
+           sent.size()
+           ));
+      $finish;
+    end
+    if (wvalid && wready) begin
+      if (w_beats == 0) w_first = cycle;
+      w_beats++;
+      w_last_cycle = cycle;
+    end
+    if (rvalid && rready) begin
+      if (r_beats == 0) r_first = cycle;
+      r_beats++;
+      r_last_cycle = cycle;
+    end
+  end
+
+  // check every response packet against the request list, per direction and ID in order
+  task automatic check_responses();
+    req_t pending_w[$], pending_r[$];
+    longint unsigned hdr;
+    int idx;
+    foreach (sent[i])
+      if (sent[i].write) pending_w.push_back(sent[i]);
+      else pending_r.push_back(sent[i]);
+    while (got.size() > 0) begin
+      hdr = got.pop_front();
+      idx = -1;
+      if (hdr[63]) begin
+        foreach (pending_w[i]) if (idx < 0 && pending_w[i].id == hdr[61:56]) idx = i;
+        if (idx < 0) begin
+          fail($sformatf("write response %h without request", hdr));
+          return;
+        end
+        if (hdr[27:22] != 6'(pending_w[idx].tag))
+          fail($sformatf(
+               "write response tag: %h, ID %0d tag %0d expected",
+               hdr,
+               pending_w[idx].id,
+               pending_w[idx].tag
+               ));
+        if (hdr[1:0] != 2'(pending_w[idx].id)) fail("BRESP not returned");
+        pending_w.delete(idx);
+      end else begin
+        foreach (pending_r[i]) if (idx < 0 && pending_r[i].id == hdr[61:56]) idx = i;
+        if (idx < 0) begin
+          fail($sformatf("read response %h without request", hdr));
+          return;
+        end
+        if (hdr[55:48] != 8'(pending_r[idx].len)) fail("read response LEN");
+        if (hdr[27:22] != 6'(pending_r[idx].tag)) fail("read response tag");
+        for (int b = 0; b <= pending_r[idx].len; b++) begin
+          bit [511:0] d;
+          if (got.size() < 9) begin
+            fail("read response cut short");
+            return;
+          end
+          for (int j = 0; j < 8; j++) d[64*j+:64] = got.pop_front();
+          if (d != line(pending_r[idx].addr + 64 * b))
+            fail($sformatf("read data of ID %0d beat %0d", pending_r[idx].id, b));
+          begin
+            longint unsigned word;
+            word = got.pop_front();
+            if (word != 64'(b % 4))
+              fail($sformatf("RRESP word %h on beat %0d of ID %0d", word, b, pending_r[idx].id));
+          end
+        end
+        pending_r.delete(idx);
+      end
+    end
+    if (pending_w.size() != 0 || pending_r.size() != 0)
+      fail($sformatf("%0d writes and %0d reads without response", pending_w.size(), pending_r.size()
+           ));
+  endtask
+
+  initial begin
+    int seed;
+    int reads_only;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("mode=%d", mode)) mode = 0;
+    if (!$value$plusargs("ready_permille=%d", ready_permille)) ready_permille = 1000;
+    if (!$value$plusargs("queue_permille=%d", queue_permille)) queue_permille = 1000;
+    errors = 0;
+    packets_seen = 0;
+    cycle = 0;
+    w_beats = 0;
+    r_beats = 0;
+    burst_open = 0;
+    burst_left = 0;
+    cw_valid = 0;
+    cw_seg_v = 0;
+    peer_reset = 0;
+    // the reads of mode 2 see the lines the writes leave, so the writes come first
+    count = (mode == 0) ? 300 : 64;
+    for (int i = 0; i < count; i++) begin
+      bit write;
+      int len;
+      write = (mode == 1) ? 1 : (mode == 2) ? 0 : $urandom_range(1);
+      len   = (mode != 0) ? 15 : $urandom_range(20);
+      // reads use lines that no write touches, so their data does not depend on the order
+      add_request(write, $urandom_range(7), len,
+                  (write ? 64'h0 : 64'h10_0000) + 64'h1000 * $urandom_range(15
+                  ) + 64 * $urandom_range(7), 1 + $urandom_range(62));
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+    while (stream.size() > 0 || burst_open) begin
+      @(posedge clk);
+      if (cpl_room) begin
+        next_beat();
+        cw_valid <= 1;
+      end else begin
+        cw_valid <= 0;
+        cw_seg_v <= 0;
+      end
+    end
+    @(posedge clk);
+    cw_valid <= 0;
+    cw_seg_v <= 0;
+    repeat (20000) begin
+      @(posedge clk);
+      if (packets_seen == sent.size()) break;
+    end
+    check_responses();
+    foreach (ref_memory[a])
+    if (!memory.exists(a) || memory[a] != ref_memory[a])
+      fail($sformatf("line %h not as written", a));
+    if (mode == 1)
+      $display(
+          "W beats %0d in %0d cycles, %0d per mille",
+          w_beats,
+          w_last_cycle - w_first + 1,
+          1000 * w_beats / (w_last_cycle - w_first + 1)
+      );
+    if (mode == 2)
+      $display(
+          "R beats %0d in %0d cycles, %0d per mille",
+          r_beats,
+          r_last_cycle - r_first + 1,
+          1000 * r_beats / (r_last_cycle - r_first + 1)
+      );
+    if (mode == 1 && 1000 * w_beats / (w_last_cycle - w_first + 1) < 900)
+      fail("write data rate below 0.9 beats per cycle");
+    if (mode == 2 && 1000 * r_beats / (r_last_cycle - r_first + 1) < 900)
+      fail("read data rate below 0.9 beats per cycle");
+    $display("%0d requests answered", packets_seen);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
