@@ -101,6 +101,14 @@ link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
                freeze, retrain
 regs           every register's reset value and access type, PSLVERR cases,
                counter saturation and clear, W1C, ``irq``
+proto_rxbuf    every word and end flag of one channel against the sent stream,
+               with packets of two channels in up to three segments per beat,
+               closes with and without words, random pops, and the room rule
+               of the commit guard on an 8-row buffer
+axi_cpl        requests in bursts of up to 32 words, responses against a
+               reference memory per direction and ID, request tag and BRESP
+               and RRESP returned, random ready on every channel, and the data
+               rates of 16-beat writes and reads with an always-ready memory
 =============  =================================================================
 
 Top-level tests

@@ -85,6 +85,12 @@ directions.
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
 
+The completer alone, in the `axi_cpl` unit bench with a memory that is
+always ready, presents 16-beat writes at 0.942 W beats per cycle
+(cpl_write_rate) and returns 16-beat reads at 1.0 R beat per cycle
+(cpl_read_rate). A write costs one cycle for its header and address, so
+this is 16 of every 17 cycles.
+
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
 disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
@@ -105,9 +111,10 @@ route.
 Each line is a feature not yet built, a missed target or a test that
 fails, with its reason.
 
-- The AXI4 tunnel (`azd_axi_req`, `azd_axi_cpl`) and the doorbell unit
-  (`azd_msg`) are not built. Their ports on `azd_d2d_top` are driven idle,
-  and `top_smoke_tunnel` fails for that reason.
+- After a peer reset, response packets of the old epoch that were already
+  complete in the completer's channel 65 queue (at most its 128 words) still
+  reach the reset side. Its requester drops them by their tag, but they were
+  never reserved in its response buffer.
 - The C2C build (`azd_c2c_top` with the out-of-band flow-control units) has
   its ports only. Lint, elaboration and tests run on the D2D build alone.
 - The coverage and formal targets are not in CI yet; they join once every
