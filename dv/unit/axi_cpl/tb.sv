@@ -136,7 +136,8 @@ module tb;
   bit stream_sop[$];
   bit stream_eop[$];
 
-  function automatic void add_request(bit write, int id, int len, longint unsigned addr, int tag);
+  function automatic void add_request(bit write, int id, int len, longint unsigned addr, int tag,
+                                      bit track = 1);
     longint unsigned hdr;
     req_t r;
     bit [511:0] d;
@@ -177,7 +178,7 @@ module tb;
         stream.push_back(s);
         w_data.push_back(d);
         w_strb.push_back(s);
-        begin
+        if (track) begin
           bit [511:0] old;
           old = ref_memory.exists(addr + 64 * b) ? ref_memory[addr+64*b] : line(addr + 64 * b);
           for (int i = 0; i < 64; i++) if (s[i]) old[8*i+:8] = d[8*i+:8];
@@ -336,9 +337,18 @@ module tb;
   // expected response stream, built from the reference memory in request order per ID
   longint unsigned got[$];
   int packets_seen;
+  bit in_packet;
+  int new_seen;
+  int reset_cycle;
   always @(posedge clk) begin
     if (rst_n && pq_wr_valid && pq_wr_ready) begin
       for (int i = 0; i < pq_wr_words; i++) got.push_back(pq_wr_data[64*i+:64]);
+      if (!in_packet) begin
+        if (pq_wr_data[27:22] >= 6'd32) new_seen++;
+        else if (reset_cycle != 0 && cycle > reset_cycle + 1)
+          fail($sformatf("response of the old epoch started after it: %h", pq_wr_data[63:0]));
+      end
+      in_packet = !pq_wr_last;
       if (pq_wr_last) packets_seen++;
     end
   end
@@ -374,11 +384,17 @@ module tb;
     longint unsigned hdr;
     int idx;
     foreach (sent[i])
-      if (sent[i].write) pending_w.push_back(sent[i]);
+      if (mode == 3 && sent[i].tag < 32) continue;
+      else if (sent[i].write) pending_w.push_back(sent[i]);
       else pending_r.push_back(sent[i]);
     while (got.size() > 0) begin
       hdr = got.pop_front();
       idx = -1;
+      if (mode == 3 && hdr[27:22] < 6'd32) begin
+        if (!hdr[63])
+          for (int i = 0; i < 9 * (hdr[55:48] + 1) && got.size() > 0; i++) void'(got.pop_front());
+        continue;
+      end
       if (hdr[63]) begin
         foreach (pending_w[i]) if (idx < 0 && pending_w[i].id == hdr[61:56]) idx = i;
         if (idx < 0) begin
@@ -444,22 +460,49 @@ module tb;
     cw_seg_v = 0;
     peer_reset = 0;
     // the reads of mode 2 see the lines the writes leave, so the writes come first
-    count = (mode == 0) ? 300 : 64;
+    count = (mode == 0) ? 300 : (mode == 3) ? 150 : 64;
+    in_packet = 0;
+    new_seen = 0;
+    reset_cycle = 0;
     for (int i = 0; i < count; i++) begin
       bit write;
       int len;
       write = (mode == 1) ? 1 : (mode == 2) ? 0 : $urandom_range(1);
       len   = (mode != 0) ? 15 : $urandom_range(20);
       // reads use lines that no write touches, so their data does not depend on the order
+      // in mode 3 the requests before the new epoch carry tags below 32 and are not tracked
       add_request(write, $urandom_range(7), len,
                   (write ? 64'h0 : 64'h10_0000) + 64'h1000 * $urandom_range(15
-                  ) + 64 * $urandom_range(7), 1 + $urandom_range(62));
+                  ) + 64 * $urandom_range(7), (mode == 3) ? 1 + $urandom_range(30
+                  ) : 1 + $urandom_range(62), mode != 3);
     end
     repeat (5) @(posedge clk);
     rst_n <= 1;
     repeat (3) @(posedge clk);
     while (stream.size() > 0 || burst_open) begin
       @(posedge clk);
+      peer_reset <= 0;
+      if (mode == 3 && reset_cycle == 0 && packets_seen >= 30) begin
+        // new far epoch: the rest of the old stream never arrives, new requests follow
+        peer_reset <= 1;
+        reset_cycle = cycle;
+        stream.delete();
+        stream_sop.delete();
+        stream_eop.delete();
+        burst_open = 0;
+        cw_valid <= 0;
+        cw_seg_v <= 0;
+        for (int i = 0; i < 100; i++) begin
+          bit write;
+          write = $urandom_range(1);
+          add_request(write, $urandom_range(7), $urandom_range(20),
+                      (write ? 64'h20_0000 : 64'h10_0000) + 64'h1000 * $urandom_range(15
+                      ) + 64 * $urandom_range(7), 32 + $urandom_range(31));
+        end
+        @(posedge clk);
+        peer_reset <= 0;
+        continue;
+      end
       if (cpl_room) begin
         next_beat();
         cw_valid <= 1;
@@ -473,9 +516,23 @@ module tb;
     cw_seg_v <= 0;
     repeat (20000) begin
       @(posedge clk);
-      if (packets_seen == sent.size()) break;
+      if (mode != 3 && packets_seen == sent.size()) break;
+      if (mode == 3 && new_seen == 100 && !in_packet && aw_seen.size() == 0 &&
+          r_queue.size() == 0 && b_queue.size() == 0 && !wvalid)
+        break;
     end
     check_responses();
+    if (mode == 3) begin
+      if (reset_cycle == 0) fail("no new epoch happened");
+      if (aw_seen.size() != 0 || r_queue.size() != 0 || b_queue.size() != 0)
+        fail($sformatf(
+             "transactions left open on m_axi: %0d writes, %0d reads, %0d B",
+             aw_seen.size(),
+             r_queue.size(),
+             b_queue.size()
+             ));
+      $display("new epoch at cycle %0d, %0d responses of it", reset_cycle, new_seen);
+    end
     foreach (ref_memory[a])
     if (!memory.exists(a) || memory[a] != ref_memory[a])
       fail($sformatf("line %h not as written", a));
