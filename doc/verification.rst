@@ -108,7 +108,10 @@ proto_rxbuf    every word and end flag of one channel against the sent stream,
 axi_cpl        requests in bursts of up to 32 words, responses against a
                reference memory per direction and ID, request tag and BRESP
                and RRESP returned, random ready on every channel, and the data
-               rates of 16-beat writes and reads with an always-ready memory
+               rates of 16-beat writes and reads with an always-ready memory,
+               and a new far epoch in mid-traffic: no response of the old
+               epoch starts after it, every issued transaction is finished on
+               ``m_axi`` and every request of the new epoch is answered
 =============  =================================================================
 
 Top-level tests
