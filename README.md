@@ -99,7 +99,10 @@ runs the full length outside CI and was not run for this figure.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
-scheduler at +390 ps. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
+scheduler at +390 ps. The completer `azd_axi_cpl`, with its 8192-word
+request buffer in 64 `fakeregfile_128x64` tiles, is 99,916 cells and meets
+timing at +564 ps (`make synth SYN_TOP=azd_axi_cpl`), its worst path running
+from port to port. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
 transmitter (8,592 cells) through the OpenROAD flow with every net routed, no
 route DRC violation, setup +853 ps and hold +23 ps at the slow corner and
 setup +1716 ps and hold +24 ps at the fast corner. The whole `azd_d2d_top`
