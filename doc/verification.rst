@@ -104,7 +104,8 @@ regs           every register's reset value and access type, PSLVERR cases,
 proto_rxbuf    every word and end flag of one channel against the sent stream,
                with packets of two channels in up to three segments per beat,
                closes with and without words, random pops, and the room rule
-               of the commit guard on an 8-row buffer
+               of the commit guard, on buffers of 8 rows and of 6 rows
+               (``proto_rxbuf_odd``, a depth that is not a power of two)
 axi_cpl        requests in bursts of up to 32 words, responses against a
                reference memory per direction and ID, request tag and BRESP
                and RRESP returned, random ready on every channel, and the data

@@ -3,7 +3,11 @@
 module tb;
 
   localparam int Channel = 64;
+`ifdef RXBUF_ROWS
+  localparam int Rows = `RXBUF_ROWS;
+`else
   localparam int Rows = 8;
+`endif
   localparam int Words = 16;
   localparam int Other = 5;
 
@@ -252,7 +256,8 @@ module tb;
     repeat (2000) @(posedge clk);
     if (expect_words.size() != 0) fail($sformatf("%0d words never delivered", expect_words.size()));
     if (pb_words != 0) fail($sformatf("%0d words left in the buffer", pb_words));
-    $display("%0d words of channel %0d delivered, %0d sent", delivered, Channel, sent_words);
+    $display("%0d words of channel %0d delivered, %0d sent, %0d rows", delivered, Channel,
+             sent_words, Rows);
     if (delivered == 0) fail("no words delivered");
     if (errors == 0) $display("TEST PASSED");
     $finish;
