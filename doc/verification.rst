@@ -103,7 +103,9 @@ regs           every register's reset value and access type, PSLVERR cases,
                counter saturation and clear, W1C, ``irq``
 proto_rxbuf    every word and end flag of one channel against the sent stream,
                with packets of two channels in up to three segments per beat,
-               closes with and without words, random pops, and the room rule
+               closes with and without words, random pops, flushes in
+               mid-packet with the rest of the cut packet dropped, and the room
+               rule
                of the commit guard, on buffers of 8 rows and of 6 rows
                (``proto_rxbuf_odd``, a depth that is not a power of two)
 axi_cpl        requests in bursts of up to 32 words, responses against a

@@ -77,6 +77,11 @@ module tb;
   int packets;
   int sent_words;
   int delivered;
+  int placed;
+  bit last_placed_eop;
+  int flush_every;
+  int flushes;
+  int cycle;
 
   task automatic fail(string msg);
     errors++;
@@ -114,9 +119,10 @@ module tb;
         tokens.push_back(t);
         for (int i = 0; i < burst; i++) begin
           serial++;
+          // a data token's close_eop marks the last word of its packet
           t = '{
               ctrl: 0,
-              close_eop: 0,
+              close_eop: (left - i == 1),
               open: 0,
               ch: ch,
               sop: 0,
@@ -197,6 +203,10 @@ module tb;
         data[64*pos+:64] = 64'hc0c0_0000_0000_0000 | pos;
       end else begin
         data[64*pos+:64] = t.word;
+        if (t.ch == Channel) begin
+          placed++;
+          last_placed_eop = t.close_eop;
+        end
         n[5*seg+:5] = n[5*seg+:5] + 1;
         v[seg] = 1;
         open_started_q = 1;
@@ -213,6 +223,11 @@ module tb;
     logic [14:0] n;
     if (!$value$plusargs("max_packet=%d", max_packet)) max_packet = 40;
     if (!$value$plusargs("pop_permille=%d", pop_permille)) pop_permille = 700;
+    if (!$value$plusargs("flush_every=%d", flush_every)) flush_every = 0;
+    placed = 0;
+    last_placed_eop = 1;
+    flushes = 0;
+    cycle = 0;
     begin
       int seed;
       if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -233,6 +248,34 @@ module tb;
     repeat (3) @(posedge clk);
     while (tokens.size() > 0 || open_q) begin
       @(posedge clk);
+      cycle++;
+      pb_flush <= 0;
+      if (flush_every != 0 && cycle % flush_every == 0) begin
+        // a new far epoch: every word written is dropped, and so is the rest of an open packet,
+        // whose later bursts come without SOP
+        pb_flush <= 1;
+        cw_valid <= 0;
+        cw_seg_v <= 0;
+        flushes++;
+        repeat (placed - delivered) begin
+          void'(expect_words.pop_front());
+          void'(expect_eop.pop_front());
+        end
+        delivered = placed;
+        // the rest of the open packet is still placed later, so it counts as taken already
+        if (!last_placed_eop) begin
+          while (expect_eop.size() > 0 && !expect_eop[0]) begin
+            void'(expect_words.pop_front());
+            void'(expect_eop.pop_front());
+            delivered++;
+          end
+          void'(expect_words.pop_front());
+          void'(expect_eop.pop_front());
+          delivered++;
+          last_placed_eop = 1;
+        end
+        continue;
+      end
       if (pb_room && $urandom_range(9) != 0) begin
         next_beat(d, v, c, lo, n, f, s, l, e);
         cw_valid <= 1;
@@ -259,6 +302,7 @@ module tb;
     $display("%0d words of channel %0d delivered, %0d sent, %0d rows", delivered, Channel,
              sent_words, Rows);
     if (delivered == 0) fail("no words delivered");
+    if (flush_every != 0) $display("%0d flushes", flushes);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
@@ -272,7 +316,7 @@ module tb;
     ) < pop_permille) ? 5'($urandom_range(
         16
     )) : 5'd0;
-  assign pb_rd_pop = !rst_n ? 5'd0 : (want < pb_rd_avail) ? want : pb_rd_avail;
+  assign pb_rd_pop = (!rst_n || pb_flush) ? 5'd0 : (want < pb_rd_avail) ? want : pb_rd_avail;
 
   always @(negedge clk) begin
     if (rst_n) begin
