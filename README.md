@@ -114,6 +114,10 @@ route.
 Each line is a feature not yet built, a missed target or a test that
 fails, with its reason.
 
+- The completer raises WVALID of a write only after its address has been
+  accepted, so a memory on `m_axi` that waits for WVALID before AWREADY, as
+  AXI4 allows, deadlocks. It also needs read data interleaving depth 1 from
+  that memory, because a read response leaves as one link packet.
 - After a peer reset, response packets of the old epoch that were already
   complete in the completer's channel 65 queue (at most its 128 words) still
   reach the reset side. Its requester drops them by their tag, but they were
