@@ -53,9 +53,14 @@ module azd_axi_cpl_chk (
   default disable iff (!rst_n);
 
   // every output is low in reset, the ready outputs included
+  // the first edge is left out: a simulation that starts in reset with random flop values has no
+  // reset edge, so the flops clear at that clock edge
+  logic reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   a_reset_idle :
-  assert property (disable iff (1'b0) !rst_n |-> !awvalid && !wvalid && !arvalid && !bready &&
-      !rready);
+  assert property (disable iff (1'b0) !rst_n && reset_seen |-> !awvalid && !wvalid && !arvalid &&
+      !bready && !rready);
 
   // handshake stability
   a_aw_hold :

@@ -15,8 +15,13 @@ module azd_msg_chk (
   endclocking
 
   // nothing is offered or taken in reset
+  // the first edge is left out: a simulation that starts in reset with random flop values has no
+  // reset edge, so the flops clear at that clock edge
+  logic reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   a_reset_idle :
-  assert property (!rst_n |-> !db_tx_ready && !db_rx_valid && !mg_tx_valid);
+  assert property (!rst_n && reset_seen |-> !db_tx_ready && !db_rx_valid && !mg_tx_valid);
 
   // receive handshake
   a_rx_hold :
