@@ -101,6 +101,20 @@ link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
                freeze, retrain
 regs           every register's reset value and access type, PSLVERR cases,
                counter saturation and clear, W1C, ``irq``
+proto_rxbuf    every word and end flag of one channel against the sent stream,
+               with packets of two channels in up to three segments per beat,
+               closes with and without words, random pops, flushes in
+               mid-packet with the rest of the cut packet dropped, and the room
+               rule
+               of the commit guard, on buffers of 8 rows and of 6 rows
+               (``proto_rxbuf_odd``, a depth that is not a power of two)
+axi_cpl        requests in bursts of up to 32 words, responses against a
+               reference memory per direction and ID, request tag and BRESP
+               and RRESP returned, random ready on every channel, and the data
+               rates of 16-beat writes and reads with an always-ready memory,
+               and a new far epoch in mid-traffic: no response of the old
+               epoch starts after it, every issued transaction is finished on
+               ``m_axi`` and every request of the new epoch is answered
 =============  =================================================================
 
 Top-level tests

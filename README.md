@@ -85,6 +85,12 @@ directions.
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
 
+The completer alone, in the `axi_cpl` unit bench with a memory that is
+always ready, presents 16-beat writes at 0.942 W beats per cycle
+(cpl_write_rate) and returns 16-beat reads at 1.0 R beat per cycle
+(cpl_read_rate). A write costs one cycle for its header and address, so
+this is 16 of every 17 cycles.
+
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
 disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
@@ -93,7 +99,10 @@ runs the full length outside CI and was not run for this figure.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
-scheduler at +390 ps. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
+scheduler at +390 ps. The completer `azd_axi_cpl`, with its 8192-word
+request buffer in 64 `fakeregfile_128x64` tiles, is 99,916 cells and meets
+timing at +564 ps (`make synth SYN_TOP=azd_axi_cpl`), its worst path running
+from port to port. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
 transmitter (8,592 cells) through the OpenROAD flow with every net routed, no
 route DRC violation, setup +853 ps and hold +23 ps at the slow corner and
 setup +1716 ps and hold +24 ps at the fast corner. The whole `azd_d2d_top`
@@ -105,9 +114,14 @@ route.
 Each line is a feature not yet built, a missed target or a test that
 fails, with its reason.
 
-- The AXI4 tunnel (`azd_axi_req`, `azd_axi_cpl`) and the doorbell unit
-  (`azd_msg`) are not built. Their ports on `azd_d2d_top` are driven idle,
-  and `top_smoke_tunnel` fails for that reason.
+- The completer raises WVALID of a write only after its address has been
+  accepted, so a memory on `m_axi` that waits for WVALID before AWREADY, as
+  AXI4 allows, deadlocks. It also needs read data interleaving depth 1 from
+  that memory, because a read response leaves as one link packet.
+- After a peer reset, response packets of the old epoch that were already
+  complete in the completer's channel 65 queue (at most its 128 words) still
+  reach the reset side. Its requester drops them by their tag, but they were
+  never reserved in its response buffer.
 - The C2C build (`azd_c2c_top` with the out-of-band flow-control units) has
   its ports only. Lint, elaboration and tests run on the D2D build alone.
 - The coverage and formal targets are not in CI yet; they join once every
