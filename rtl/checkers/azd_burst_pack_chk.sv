@@ -9,8 +9,8 @@ module azd_burst_pack_chk #(
     input logic [FIFO_CNT_W-1:0] cnt1,
     input logic [FIFO_CNT_W-1:0] cb0,
     input logic [FIFO_CNT_W-1:0] cb1,
-    input logic [1:0] pop0,
-    input logic [1:0] pop1,
+    input logic pop0,
+    input logic pop1,
     input logic [1:0] out_cnt,
     input logic emit,
     input logic [5:0] fill,
@@ -35,13 +35,13 @@ module azd_burst_pack_chk #(
 
   // chunk queues never overflow and pop only what they hold
   a_fifo0_room :
-  assert property (ck_valid[0] |-> cnt0 < FIFO_CNT_W'(FIFO_DEPTH) || pop0 != 0);
+  assert property (ck_valid[0] |-> cnt0 < FIFO_CNT_W'(FIFO_DEPTH) || pop0);
   a_fifo1_room :
-  assert property (ck_valid[1] |-> cnt1 < FIFO_CNT_W'(FIFO_DEPTH) || pop1 != 0);
+  assert property (ck_valid[1] |-> cnt1 < FIFO_CNT_W'(FIFO_DEPTH) || pop1);
   a_fifo0_pop :
-  assert property (FIFO_CNT_W'(pop0) <= cnt0);
+  assert property (pop0 |-> cnt0 != 0);
   a_fifo1_pop :
-  assert property (FIFO_CNT_W'(pop1) <= cnt1);
+  assert property (pop1 |-> cnt1 != 0);
   a_bursts_in_fifo :
   assert property (cb0 <= cnt0 && cb1 <= cnt1);
 

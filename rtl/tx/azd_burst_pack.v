@@ -38,6 +38,9 @@ module azd_burst_pack (
   localparam integer POS_W = 6;
   localparam integer GAP_MAX = 63;
   localparam integer TAG_W = 2;
+  localparam integer RING_ROWS = 5;
+  localparam integer RING_WORDS = RING_ROWS * AZD_BEAT_WORDS;
+  localparam integer ROW_W = 3;
   localparam [POS_W-1:0] BEAT_P = AZD_BEAT_WORDS[POS_W-1:0];
   localparam [POS_W-1:0] BEAT2_P = 2 * BEAT_P;
   localparam [POS_W-1:0] BUF_LAST_P = BUF_LAST[POS_W-1:0];
@@ -53,7 +56,8 @@ module azd_burst_pack (
   localparam integer M_CHAN_LO = 15;
   localparam integer META_W = 22;
 
-  // segment sources and word tags
+  // segment sources; a data word is tagged with its source, a control word with 1 unless it is
+  // a plain idle word
   localparam [1:0] SRC_E0 = 2'd0;
   localparam [1:0] SRC_E1 = 2'd1;
   localparam [1:0] SRC_MSG = 2'd2;
@@ -88,7 +92,6 @@ module azd_burst_pack (
   output wire pk_beat_empty;
 
   genvar ge;
-  genvar gp;
   integer i;
 
   function [AZD_WORD_W-1:0] ctrl_word;
@@ -124,14 +127,12 @@ module azd_burst_pack (
     end
   end
 
-  // chunk fifos, one per engine
+  // chunk fifos, one per engine, each giving one chunk per cycle
   wire [FIFO_CNT_W-1:0] pk_cnt[0:ENGINES-1];
   wire [FIFO_CNT_W-1:0] pk_cb[0:ENGINES-1];
   wire [META_W-1:0] pk_head[0:ENGINES-1];
-  wire [META_W-1:0] pk_sec[0:ENGINES-1];
-  wire [AZD_BEAT_W-1:0] pk_first_data[0:ENGINES-1];
-  wire [AZD_BEAT_W-1:0] pk_sec_data[0:ENGINES-1];
-  reg [1:0] pk_pop[0:ENGINES-1];
+  wire [AZD_BEAT_W-1:0] pk_head_data[0:ENGINES-1];
+  reg [ENGINES-1:0] pk_pop;
 
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_fifo
@@ -156,9 +157,7 @@ module azd_burst_pack (
           .pk_cnt       (pk_cnt[ge]),
           .pk_cb        (pk_cb[ge]),
           .pk_head      (pk_head[ge]),
-          .pk_sec       (pk_sec[ge]),
-          .pk_first_data(pk_first_data[ge]),
-          .pk_sec_data  (pk_sec_data[ge])
+          .pk_head_data (pk_head_data[ge])
       );
     end
   endgenerate
@@ -244,7 +243,6 @@ module azd_burst_pack (
 
   // slot b
   reg [1:0] b_src;
-  reg b_sec;
   reg b_cont;
   reg b_start;
   reg b_pad;
@@ -331,8 +329,8 @@ module azd_burst_pack (
     end
 
     // slot b, only after a continuation or a start in slot a
-    avail_b[0] = took_a[0] ? ((pk_cnt[0] >= 2) && (pk_cb[0] >= 2)) : pk_avail_a[0];
-    avail_b[1] = took_a[1] ? ((pk_cnt[1] >= 2) && (pk_cb[1] >= 2)) : pk_avail_a[1];
+    avail_b[0] = !took_a[0] && pk_avail_a[0];
+    avail_b[1] = !took_a[1] && pk_avail_a[1];
     b_src = SRC_NONE;
     b_cont = 1'b0;
     b_start = 1'b0;
@@ -346,12 +344,11 @@ module azd_burst_pack (
       else if (avail_b[turn1]) b_src = {1'b0, turn1};
       else if (avail_b[!turn1]) b_src = {1'b0, !turn1};
     end
-    b_sec = (b_src != SRC_MSG) && took_a[b_src[0]];
-    b_meta = b_src[0] ? (b_sec ? pk_sec[1] : pk_head[1]) : (b_sec ? pk_sec[0] : pk_head[0]);
+    b_meta = b_src[0] ? pk_head[1] : pk_head[0];
     b_n = (b_src == SRC_MSG) ? 6'd1 : {1'b0, b_meta[M_WORDS_LO+:NW_W]};
     room = BUF_LAST_P - f1;
     if (open1) begin
-      b_cont = (b_src != SRC_NONE) && (pk_cnt[oe1] > {3'd0, b_sec}) && (b_n <= room);
+      b_cont = (b_src != SRC_NONE) && !took_a[oe1] && (pk_cnt[oe1] != 0) && (b_n <= room);
       len = {1'b0, b_n};
       b_cpos = f1;
       b_dpos = f1;
@@ -394,34 +391,45 @@ module azd_burst_pack (
       p2 = 1'b0;
     end
 
-    pk_pop[0] = {1'b0, took_a[0]} + {1'b0, took_b[0]};
-    pk_pop[1] = {1'b0, took_a[1]} + {1'b0, took_b[1]};
+    pk_pop = took_a | took_b;
   end
 
   assign pk_msg_take = a_msg | b_msg;
 
-  // placement registers, one set per slot
-  reg [1:0] pa_v_q;
-  reg [1:0] pa_src_q[0:1];
-  reg [1:0] pa_sec_q;
-  reg [1:0] pa_hasc_q;
-  reg [POS_W-1:0] pa_cpos_q[0:1];
-  reg [AZD_WORD_W-1:0] pa_ctrl_q[0:1];
-  reg [POS_W-1:0] pa_dpos_q[0:1];
-  reg [POS_W-1:0] pa_n_q[0:1];
-  reg [AZD_POS_W-1:0] pa_rot_q[0:1];
-  reg [1:0] pa_close_q;
-  reg [3:0] pa_ceopf_q[0:1];
-  reg [AZD_DB_W-1:0] pa_msg_q;
+  assign pk_msg_take = a_msg | b_msg;
 
-  wire [AZD_POS_W-1:0] a_start_bank = (a_src == SRC_MSG) ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
-  wire [AZD_POS_W-1:0] b_start_bank = (b_src == SRC_MSG) ? {AZD_POS_W{1'b0}} : b_meta[M_START_LO+:AZD_POS_W];
+  // a message rides on the rotator path that no engine chunk uses in its cycle
+  wire a_place = a_cont | a_start;
+  wire b_place = b_cont | b_start;
+  wire a_path = a_msg ? (b_place && !b_msg && !b_src[0]) : a_src[0];
+  wire b_path = b_msg ? (a_place && !a_msg && !a_src[0]) : b_src[0];
+  wire [AZD_POS_W-1:0] a_start_bank = a_msg ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] b_start_bank = b_msg ? {AZD_POS_W{1'b0}} : b_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] a_rot = a_start_bank - a_dpos[AZD_POS_W-1:0];
+  wire [AZD_POS_W-1:0] b_rot = b_start_bank - b_dpos[AZD_POS_W-1:0];
   wire [AZD_CH_W-1:0] a_chan = a_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : a_meta[M_CHAN_LO+:AZD_CH_W];
   wire [AZD_CH_W-1:0] b_chan = b_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : b_meta[M_CHAN_LO+:AZD_CH_W];
   wire a_sop = a_msg || a_meta[M_SOP];
   wire b_sop = b_msg || b_meta[M_SOP];
   wire [3:0] a_open_eopf = ((a_padw == 0) && pk_p0) ? pk_pend_eopf_q : AZD_EOPF_NONE;
   wire [3:0] b_open_eopf = ((b_padw == 0) && p1) ? pe1 : AZD_EOPF_NONE;
+  wire [TAG_W-1:0] a_tag = a_msg ? TAG_MSG : {a_src[0], ~a_src[0]};
+  wire [TAG_W-1:0] b_tag = b_msg ? TAG_MSG : {b_src[0], ~b_src[0]};
+
+  // placement registers, one set per slot and one rotation per path
+  reg [1:0] pa_v_q;
+  reg [1:0] pa_hasc_q;
+  reg [1:0] pa_close_q;
+  reg [1:0] pa_path_q;
+  reg [POS_W-1:0] pa_cpos_q[0:1];
+  reg [POS_W-1:0] pa_dpos_q[0:1];
+  reg [POS_W-1:0] pa_dend_q[0:1];
+  reg [AZD_WORD_W-1:0] pa_ctrl_q[0:1];
+  reg [3:0] pa_ceopf_q[0:1];
+  reg [TAG_W-1:0] pa_tag_q[0:1];
+  reg [AZD_POS_W-1:0] pa_rot_q[0:ENGINES-1];
+  reg [ENGINES-1:0] pa_pmsg_q;
+  reg [AZD_DB_W-1:0] pa_msg_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -436,17 +444,18 @@ module azd_burst_pack (
       pk_msg_blk_q <= 1'b0;
       pk_out_cnt_q <= 2'd1;
       pa_v_q <= 2'b00;
-      pa_sec_q <= 2'b00;
       pa_hasc_q <= 2'b00;
       pa_close_q <= 2'b00;
+      pa_path_q <= 2'b00;
+      pa_pmsg_q <= {ENGINES{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        pa_src_q[i]   <= SRC_NONE;
         pa_cpos_q[i]  <= {POS_W{1'b0}};
-        pa_ctrl_q[i]  <= {AZD_WORD_W{1'b0}};
         pa_dpos_q[i]  <= {POS_W{1'b0}};
-        pa_n_q[i]     <= {POS_W{1'b0}};
-        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
+        pa_dend_q[i]  <= {POS_W{1'b0}};
+        pa_ctrl_q[i]  <= {AZD_WORD_W{1'b0}};
         pa_ceopf_q[i] <= AZD_EOPF_NONE;
+        pa_tag_q[i]   <= TAG_NONE;
+        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
       end
       pa_msg_q <= {AZD_DB_W{1'b0}};
     end else begin
@@ -461,24 +470,31 @@ module azd_burst_pack (
       pk_msg_blk_q <= blk2;
       pk_out_cnt_q <= pk_out_cnt_d;
 
-      pa_v_q <= {b_cont | b_start, a_cont | a_start};
-      pa_src_q[0] <= a_src;
-      pa_src_q[1] <= b_src;
-      pa_sec_q <= {b_sec, 1'b0};
+      pa_v_q <= {b_place, a_place};
       pa_hasc_q <= {b_start, a_start};
+      pa_close_q <= {b_msg | b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_path_q <= {b_path, a_path};
       pa_cpos_q[0] <= a_cpos;
       pa_cpos_q[1] <= b_cpos;
-      pa_ctrl_q[0] <= ctrl_word({2'b11, a_sop}, a_open_eopf, a_chan);
-      pa_ctrl_q[1] <= ctrl_word({2'b11, b_sop}, b_open_eopf, b_chan);
       pa_dpos_q[0] <= a_dpos;
       pa_dpos_q[1] <= b_dpos;
-      pa_n_q[0] <= a_n;
-      pa_n_q[1] <= b_n;
-      pa_rot_q[0] <= a_start_bank - a_dpos[AZD_POS_W-1:0];
-      pa_rot_q[1] <= b_start_bank - b_dpos[AZD_POS_W-1:0];
-      pa_close_q <= {b_msg | b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_dend_q[0] <= a_dpos + a_n;
+      pa_dend_q[1] <= b_dpos + b_n;
+      pa_ctrl_q[0] <= ctrl_word({2'b11, a_sop}, a_open_eopf, a_chan);
+      pa_ctrl_q[1] <= ctrl_word({2'b11, b_sop}, b_open_eopf, b_chan);
       pa_ceopf_q[0] <= a_eopf;
       pa_ceopf_q[1] <= b_eopf;
+      pa_tag_q[0] <= a_tag;
+      pa_tag_q[1] <= b_tag;
+      for (i = 0; i < ENGINES; i = i + 1) begin
+        if (b_place && (b_path == i[0])) begin
+          pa_rot_q[i]  <= b_rot;
+          pa_pmsg_q[i] <= b_msg;
+        end else begin
+          pa_rot_q[i]  <= a_rot;
+          pa_pmsg_q[i] <= a_msg;
+        end
+      end
       if (pk_msg_take) pa_msg_q <= pk_msg_q;
     end
   end
@@ -486,80 +502,166 @@ module azd_burst_pack (
   // chunk pops reach the scheduler as credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pk_ck_pop <= {ENGINES * 2{1'b0}};
-    else pk_ck_pop <= {pk_pop[1], pk_pop[0]};
+    else pk_ck_pop <= {1'b0, pk_pop[1], 1'b0, pk_pop[0]};
   end
 
-  // placement: rotate each slot's chunk and merge it into the packing buffer
-  reg [AZD_WORD_W-1:0] pk_buf_q[0:BUF_WORDS-1];
-  reg [BUF_WORDS-1:0] pk_bctl_q;
-  reg [TAG_W-1:0] pk_btag_q[0:BUF_WORDS-1];
-
-  wire [AZD_BEAT_W-1:0] pa_rot_data[0:1];
+  // rotation: word j of a path is chunk word (j + rot) mod 16, in four shift stages
+  wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
-    for (gp = 0; gp < 2; gp = gp + 1) begin : g_slot
-      wire [AZD_BEAT_W-1:0] msg_beat = {{(AZD_BEAT_W - AZD_DB_W) {1'b0}}, pa_msg_q};
-      wire [AZD_BEAT_W-1:0] e0_data = pa_sec_q[gp] ? pk_sec_data[0] : pk_first_data[0];
-      wire [AZD_BEAT_W-1:0] e1_data = pa_sec_q[gp] ? pk_sec_data[1] : pk_first_data[1];
-      wire [AZD_BEAT_W-1:0] chunk = (pa_src_q[gp] == SRC_MSG) ? msg_beat : (pa_src_q[gp] == SRC_E1) ? e1_data : e0_data;
-      wire [2*AZD_BEAT_W-1:0] twice = {chunk, chunk};
-      assign pa_rot_data[gp] = twice[pa_rot_q[gp]*AZD_WORD_W+:AZD_BEAT_W];
+    for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
+      wire [AZD_BEAT_W-1:0] st0 = pk_head_data[ge];
+      wire [AZD_BEAT_W-1:0] st1 = pa_rot_q[ge][0] ? {st0[AZD_WORD_W-1:0], st0[AZD_BEAT_W-1:AZD_WORD_W]} : st0;
+      wire [AZD_BEAT_W-1:0] st2 = pa_rot_q[ge][1] ?
+          {st1[2*AZD_WORD_W-1:0], st1[AZD_BEAT_W-1:2*AZD_WORD_W]} : st1;
+      wire [AZD_BEAT_W-1:0] st3 = pa_rot_q[ge][2] ?
+          {st2[4*AZD_WORD_W-1:0], st2[AZD_BEAT_W-1:4*AZD_WORD_W]} : st2;
+      wire [AZD_BEAT_W-1:0] st4 = pa_rot_q[ge][3] ?
+          {st3[8*AZD_WORD_W-1:0], st3[AZD_BEAT_W-1:8*AZD_WORD_W]} : st3;
+      assign pk_path_data[ge] = pa_pmsg_q[ge] ? {AZD_BEAT_WORDS{pa_msg_q}} : st4;
     end
   endgenerate
 
-  reg [AZD_WORD_W-1:0] pw[0:BUF_WORDS-1];
-  reg [BUF_WORDS-1:0] pc;
-  reg [TAG_W-1:0] pt[0:BUF_WORDS-1];
+  // word enables of each slot over the 48 buffer positions
+  reg [BUF_WORDS-1:0] pk_m_data[0:1];
+  reg [BUF_WORDS-1:0] pk_m_ctrl[0:1];
+  reg [BUF_WORDS-1:0] pk_m_close[0:1];
   integer s;
-  reg [POS_W-1:0] pos;
-  reg [POS_W:0] dend;
-
   always @* begin
-    for (i = 0; i < BUF_WORDS; i = i + 1) begin
-      pw[i] = pk_buf_q[i];
-      pc[i] = pk_bctl_q[i];
-      pt[i] = pk_btag_q[i];
-    end
     for (s = 0; s < 2; s = s + 1) begin
-      dend = {1'b0, pa_dpos_q[s]} + {1'b0, pa_n_q[s]};
       for (i = 0; i < BUF_WORDS; i = i + 1) begin
-        pos = i[POS_W-1:0];
-        if (pa_v_q[s] && (pos >= pa_dpos_q[s]) && ({1'b0, pos} < dend)) begin
-          pw[i] = pa_rot_data[s][(i%AZD_BEAT_WORDS)*AZD_WORD_W+:AZD_WORD_W];
-          pc[i] = 1'b0;
-          pt[i] = (pa_src_q[s] == SRC_MSG) ? TAG_MSG : {pa_src_q[s][0], ~pa_src_q[s][0]};
-        end
-        if (pa_v_q[s] && pa_hasc_q[s] && (pos == pa_cpos_q[s])) begin
-          pw[i] = pa_ctrl_q[s];
-          pc[i] = 1'b1;
-          pt[i] = TAG_NONE;
-        end
-        if (pa_v_q[s] && pa_close_q[s] && ({1'b0, pos} == dend)) begin
-          pw[i] = {AZD_CW_IDLE, pa_ceopf_q[s], 57'd0};
-          pc[i] = 1'b1;
-          pt[i] = TAG_NONE;
-        end
+        pk_m_data[s][i] = pa_v_q[s] && (i[POS_W-1:0] >= pa_dpos_q[s]) && (i[POS_W-1:0] < pa_dend_q[s]);
+        pk_m_ctrl[s][i] = pa_v_q[s] && pa_hasc_q[s] && (i[POS_W-1:0] == pa_cpos_q[s]);
+        pk_m_close[s][i] = pa_v_q[s] && pa_close_q[s] && (i[POS_W-1:0] == pa_dend_q[s]);
       end
     end
   end
 
-  // emission into the output queue
-  reg [AZD_BEAT_W-1:0] pk_new_data;
-  reg [AZD_BEAT_WORDS-1:0] pk_new_ctrl;
-  reg pk_new_empty;
-  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_new_tag;
-  always @* begin
-    pk_new_empty = 1'b1;
-    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      pk_new_data[i*AZD_WORD_W+:AZD_WORD_W] = pw[i];
-      pk_new_ctrl[i] = pc[i];
-      pk_new_tag[i*TAG_W+:TAG_W] = pt[i];
-      if (!pc[i] || (pw[i] != IDLE_WORD)) pk_new_empty = 1'b0;
+  // ring of five beat rows: the head row is the output, emitted rows follow it, and the
+  // packing buffer is the next three rows from the base row
+  reg [ROW_W-1:0] pk_head_row_q;
+  reg [ROW_W-1:0] pk_base_row_q;
+  reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
+  reg [RING_WORDS-1:0] pk_ring_ctl_q;
+  reg [TAG_W-1:0] pk_ring_tag_q[0:RING_WORDS-1];
+
+  function [ROW_W-1:0] row_inc;
+    input [ROW_W-1:0] row;
+    begin
+      row_inc = (row == RING_ROWS[ROW_W-1:0] - 1'b1) ? {ROW_W{1'b0}} : row + 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_head_row_q <= {ROW_W{1'b0}};
+      pk_base_row_q <= {{(ROW_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (pk_adv) pk_head_row_q <= row_inc(pk_head_row_q);
+      if (pk_emit_q) pk_base_row_q <= row_inc(pk_base_row_q);
     end
   end
 
-  // words of one engine in a beat, summed as a tree
+  genvar gr;
+  genvar gw;
+  generate
+    for (gr = 0; gr < RING_ROWS; gr = gr + 1) begin : g_row
+      // buffer row of this ring row, three or more when outside the buffer
+      wire [ROW_W:0] ahead = {1'b0, gr[ROW_W-1:0]} + RING_ROWS[ROW_W:0] - {1'b0, pk_base_row_q};
+      wire [ROW_W:0] rel = (ahead >= RING_ROWS[ROW_W:0]) ? ahead - RING_ROWS[ROW_W:0] : ahead;
+      wire consume = pk_adv && (pk_head_row_q == gr[ROW_W-1:0]);
+      reg [AZD_BEAT_WORDS-1:0] md[0:1];
+      reg [AZD_BEAT_WORDS-1:0] mc[0:1];
+      reg [AZD_BEAT_WORDS-1:0] mx[0:1];
+      integer k;
+      always @* begin
+        for (k = 0; k < 2; k = k + 1) begin
+          case (rel)
+            0: begin
+              md[k] = pk_m_data[k][0+:AZD_BEAT_WORDS];
+              mc[k] = pk_m_ctrl[k][0+:AZD_BEAT_WORDS];
+              mx[k] = pk_m_close[k][0+:AZD_BEAT_WORDS];
+            end
+            1: begin
+              md[k] = pk_m_data[k][AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mc[k] = pk_m_ctrl[k][AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mx[k] = pk_m_close[k][AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+            end
+            2: begin
+              md[k] = pk_m_data[k][2*AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mc[k] = pk_m_ctrl[k][2*AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mx[k] = pk_m_close[k][2*AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+            end
+            default: begin
+              md[k] = {AZD_BEAT_WORDS{1'b0}};
+              mc[k] = {AZD_BEAT_WORDS{1'b0}};
+              mx[k] = {AZD_BEAT_WORDS{1'b0}};
+            end
+          endcase
+        end
+      end
+
+      for (gw = 0; gw < AZD_BEAT_WORDS; gw = gw + 1) begin : g_word
+        localparam integer W = gr * AZD_BEAT_WORDS + gw;
+        wire d0 = (md[0][gw] && !pa_path_q[0]) || (md[1][gw] && !pa_path_q[1]);
+        wire d1 = (md[0][gw] && pa_path_q[0]) || (md[1][gw] && pa_path_q[1]);
+        wire cw = mx[1][gw] || mc[1][gw] || mx[0][gw] || mc[0][gw] || consume;
+        reg [AZD_WORD_W-1:0] cw_word;
+        reg cw_full;
+        always @* begin
+          if (mx[1][gw]) begin
+            cw_word = {AZD_CW_IDLE, pa_ceopf_q[1], 57'd0};
+            cw_full = pa_ceopf_q[1] != AZD_EOPF_NONE;
+          end else if (mc[1][gw]) begin
+            cw_word = pa_ctrl_q[1];
+            cw_full = 1'b1;
+          end else if (mx[0][gw]) begin
+            cw_word = {AZD_CW_IDLE, pa_ceopf_q[0], 57'd0};
+            cw_full = pa_ceopf_q[0] != AZD_EOPF_NONE;
+          end else if (mc[0][gw]) begin
+            cw_word = pa_ctrl_q[0];
+            cw_full = 1'b1;
+          end else begin
+            cw_word = IDLE_WORD;
+            cw_full = 1'b0;
+          end
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            pk_ring_q[W] <= IDLE_WORD;
+            pk_ring_ctl_q[W] <= 1'b1;
+            pk_ring_tag_q[W] <= TAG_NONE;
+          end else if (d0 || d1) begin
+            pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
+                pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
+            pk_ring_ctl_q[W] <= 1'b0;
+            pk_ring_tag_q[W] <= md[1][gw] ? pa_tag_q[1] : pa_tag_q[0];
+          end else if (cw) begin
+            pk_ring_q[W] <= cw_word;
+            pk_ring_ctl_q[W] <= 1'b1;
+            pk_ring_tag_q[W] <= {1'b0, cw_full};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // the head row is the packer output
+  reg [AZD_BEAT_W-1:0] pk_out_data;
+  reg [AZD_BEAT_WORDS-1:0] pk_out_ctrl;
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag;
+  always @* begin
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+      pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[pk_head_row_q*AZD_BEAT_WORDS+i];
+      pk_out_ctrl[i] = pk_ring_ctl_q[pk_head_row_q*AZD_BEAT_WORDS+i];
+      pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[pk_head_row_q*AZD_BEAT_WORDS+i];
+    end
+  end
+
+  // words of one source in a beat, summed as a tree
   function [NW_W-1:0] tag_count;
     input [AZD_BEAT_WORDS*TAG_W-1:0] tags;
+    input [AZD_BEAT_WORDS-1:0] ctrl;
     input [TAG_W-1:0] tag;
     reg [AZD_BEAT_WORDS*NW_W-1:0] sum;
     integer lvl;
@@ -567,7 +669,7 @@ module azd_burst_pack (
     integer n;
     begin
       for (k = 0; k < AZD_BEAT_WORDS; k = k + 1)
-      sum[k*NW_W+:NW_W] = {{(NW_W - 1) {1'b0}}, tags[k*TAG_W+:TAG_W] == tag};
+      sum[k*NW_W+:NW_W] = {{(NW_W - 1) {1'b0}}, !ctrl[k] && (tags[k*TAG_W+:TAG_W] == tag)};
       n = AZD_BEAT_WORDS;
       for (lvl = 0; lvl < 4; lvl = lvl + 1) begin
         n = n >> 1;
@@ -579,78 +681,24 @@ module azd_burst_pack (
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < BUF_WORDS; i = i + 1) begin
-        pk_buf_q[i]  <= IDLE_WORD;
-        pk_btag_q[i] <= TAG_NONE;
-      end
-      pk_bctl_q <= {BUF_WORDS{1'b1}};
-    end else begin
-      for (i = 0; i < BUF_WORDS; i = i + 1) begin
-        if (!pk_emit_q) begin
-          pk_buf_q[i]  <= pw[i];
-          pk_btag_q[i] <= pt[i];
-          pk_bctl_q[i] <= pc[i];
-        end else if (i < BUF_WORDS - AZD_BEAT_WORDS) begin
-          pk_buf_q[i]  <= pw[i+AZD_BEAT_WORDS];
-          pk_btag_q[i] <= pt[i+AZD_BEAT_WORDS];
-          pk_bctl_q[i] <= pc[i+AZD_BEAT_WORDS];
-        end else begin
-          pk_buf_q[i]  <= IDLE_WORD;
-          pk_btag_q[i] <= TAG_NONE;
-          pk_bctl_q[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // two-entry output queue; the head is the packer output and never runs dry
-  reg [AZD_BEAT_W-1:0] pk_o_data_q[0:1];
-  reg [AZD_BEAT_WORDS-1:0] pk_o_ctrl_q[0:1];
-  reg [1:0] pk_o_empty_q;
-  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_o_tag_q[0:1];
-
-  wire pk_o_to0 = (pk_out_cnt_q == 2'd1) ? pk_adv : 1'b0;
-  wire pk_o_to1 = (pk_out_cnt_q == 2'd1) ? !pk_adv : pk_adv;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        pk_o_data_q[i] <= {AZD_BEAT_WORDS{IDLE_WORD}};
-        pk_o_ctrl_q[i] <= {AZD_BEAT_WORDS{1'b1}};
-        pk_o_tag_q[i]  <= {AZD_BEAT_WORDS * TAG_W{1'b0}};
-      end
-      pk_o_empty_q  <= 2'b11;
-      pk_done_words <= {ENGINES * NW_W{1'b0}};
-    end else begin
-      if (pk_adv && (pk_out_cnt_q == 2'd2)) begin
-        pk_o_data_q[0]  <= pk_o_data_q[1];
-        pk_o_ctrl_q[0]  <= pk_o_ctrl_q[1];
-        pk_o_empty_q[0] <= pk_o_empty_q[1];
-        pk_o_tag_q[0]   <= pk_o_tag_q[1];
-      end
-      if (pk_emit_q && pk_o_to0) begin
-        pk_o_data_q[0]  <= pk_new_data;
-        pk_o_ctrl_q[0]  <= pk_new_ctrl;
-        pk_o_empty_q[0] <= pk_new_empty;
-        pk_o_tag_q[0]   <= pk_new_tag;
-      end
-      if (pk_emit_q && pk_o_to1) begin
-        pk_o_data_q[1]  <= pk_new_data;
-        pk_o_ctrl_q[1]  <= pk_new_ctrl;
-        pk_o_empty_q[1] <= pk_new_empty;
-        pk_o_tag_q[1]   <= pk_new_tag;
-      end
+    if (!rst_n) pk_done_words <= {ENGINES * NW_W{1'b0}};
+    else
       pk_done_words <= pk_adv ? {tag_count(
-          pk_o_tag_q[0], 2'd2
+          pk_out_tag, pk_out_ctrl, 2'd2
       ), tag_count(
-          pk_o_tag_q[0], 2'd1
+          pk_out_tag, pk_out_ctrl, 2'd1
       )} : {ENGINES * NW_W{1'b0}};
-    end
   end
 
-  assign pk_beat_data  = pk_o_data_q[0];
-  assign pk_beat_ctrl  = pk_o_ctrl_q[0];
-  assign pk_beat_empty = pk_o_empty_q[0];
+  reg pk_out_empty;
+  always @* begin
+    pk_out_empty = 1'b1;
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
+    if (!pk_out_ctrl[i] || (pk_out_tag[i*TAG_W+:TAG_W] != TAG_NONE)) pk_out_empty = 1'b0;
+  end
+
+  assign pk_beat_data  = pk_out_data;
+  assign pk_beat_ctrl  = pk_out_ctrl;
+  assign pk_beat_empty = pk_out_empty;
 
 endmodule

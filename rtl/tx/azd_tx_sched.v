@@ -80,7 +80,11 @@ module azd_tx_sched (
   localparam integer BMAX_DEF_B = AZD_BURST_MAX_DEFAULT * 8;
   localparam integer BMM_DEF_B = (AZD_BURST_MAX_DEFAULT - AZD_BURST_MIN_DEFAULT) * 8;
   localparam integer BPM_DEF_B = (AZD_BURST_MAX_DEFAULT + AZD_BURST_MIN_DEFAULT) * 8;
-  localparam integer WIN_DEF = 2 * AZD_BURST_MAX_DEFAULT;
+  // data words of a channel between the XOFF gate and the packer output, the budget H of the
+  // flow-control headroom in words
+  localparam integer HOLD_BEATS = 8;
+  localparam integer WIN_WORDS = HOLD_BEATS * AZD_BEAT_WORDS;
+  localparam [WIN_W-1:0] WIN_LIMIT = WIN_WORDS[WIN_W-1:0];
   localparam [SLOT_W-1:0] PROTO_S = PROTO_SLOT[SLOT_W-1:0];
 
   input wire clk;
@@ -155,7 +159,6 @@ module azd_tx_sched (
   reg [REC_W-1:0] sch_bmm_b_q;
   reg [REC_W-1:0] sch_bpm_b_q;
   reg sch_min_en_q;
-  reg [WIN_W-1:0] sch_win_q;
   reg [RR_CHANNELS*Q_W-1:0] sch_quantum_q;
   reg [AZD_CHANNELS-1:0] sch_xon_q;
 
@@ -168,7 +171,6 @@ module azd_tx_sched (
       sch_bmm_b_q <= BMM_DEF_B[REC_W-1:0];
       sch_bpm_b_q <= BPM_DEF_B[REC_W-1:0];
       sch_min_en_q <= 1'b0;
-      sch_win_q <= WIN_DEF[WIN_W-1:0];
       sch_quantum_q <= {RR_CHANNELS * Q_W{1'b0}};
       sch_xon_q <= {AZD_CHANNELS{1'b0}};
     end else begin
@@ -176,7 +178,6 @@ module azd_tx_sched (
       sch_bmm_b_q <= sch_bmax_b - sch_bmin_b;
       sch_bpm_b_q <= sch_bmax_b + sch_bmin_b;
       sch_min_en_q <= reg_burst_min_en;
-      sch_win_q <= {1'b0, reg_burst_max, 1'b0};
       sch_quantum_q <= reg_quantum[RR_CHANNELS*Q_W-1:0];
       sch_xon_q <= fc_xon;
     end
@@ -229,7 +230,7 @@ module azd_tx_sched (
           .cfg_bmm_b     (sch_bmm_b_q),
           .cfg_bpm_b     (sch_bpm_b_q),
           .cfg_min_en    (sch_min_en_q),
-          .cfg_win       (sch_win_q),
+          .cfg_win       (WIN_LIMIT),
           .sch_quantum   (quantum),
           .sch_xon       (xon),
           .sch_rec_bytes (sch_rec_bytes[ge]),

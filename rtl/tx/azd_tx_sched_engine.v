@@ -247,11 +247,27 @@ module azd_tx_sched_engine (
       (({1'b0, sch_infl_q[sch_cand_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= {1'b0, cfg_win});
 
   wire sch_in_cont = sch_cont_q != {BW_W{1'b0}};
+
+  // a slot alone in its round opens the next round itself, so a lone channel is served back
+  // to back: its visit takes the next quantum once the deficit runs low instead of ending
+  // and waiting for the round to wrap
+  reg [Q_W-1:0] sch_qcur_q;
+  wire sch_peer_ok = (sch_round + 1'b1 == sch_peer_round) | (sch_round == sch_peer_round);
+  wire sch_alone = sch_act_q & ~sch_cand_v_q & ~sch_wb_q & sch_peer_ok & sch_elig[sch_cur_q];
+  wire [DEF_W:0] sch_def_sum = {1'b0, sch_def_q} + {{(DEF_W + 1 - Q_W) {1'b0}}, sch_qcur_q};
+  wire [DEF_W-1:0] sch_def_plus = sch_def_sum[DEF_W] ? DEF_MAX : sch_def_sum[DEF_W-1:0];
+  wire [DEF_W-1:0] sch_bmax_def = {{(DEF_W - REC_W) {1'b0}}, cfg_bmax_b};
+  wire [DEF_W-1:0] sch_bmax2_def = {{(DEF_W - REC_W - 1) {1'b0}}, cfg_bmax_b, 1'b0};
+  wire sch_sw_cont = sch_alone & sch_in_cont & (sch_cont_slot_q == sch_cur_q) & (sch_def_q < sch_bmax_def);
+  wire sch_sw_short = sch_alone & ~sch_in_cont & ~sch_cur_ok & ~sch_cur_held;
+
   // a channel held by its own window yields to the next candidate and keeps its deficit
-  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_held;
+  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_held & ~sch_sw_short;
   wire sch_cur_yield = sch_act_q & sch_cur_ok & ~sch_in_cont & ~sch_cur_win;
   wire sch_go_cont = sch_in_cont & sch_cred_ok;
   wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cred_ok & sch_cur_room;
+  wire sch_sw_take = sch_alone & sch_go_cur & (sch_def_q < sch_bmax2_def);
+  wire sch_self_wrap = sch_sw_cont | sch_sw_short | sch_sw_take;
   wire sch_nxt_go = sch_nxt_ok & sch_cred_ok & sch_nxt_room;
   wire sch_switch = ~sch_in_cont & sch_cand_ok & (sch_cur_done | ~sch_act_q | (sch_cur_yield & sch_nxt_go));
   wire sch_go_nxt = sch_switch & sch_nxt_go;
@@ -272,7 +288,7 @@ module azd_tx_sched_engine (
   // a wrap waits one cycle after a deficit write-back so that the next visit sees it
   wire sch_round_end = ~sch_act_q & sch_no_cand & ~sch_in_cont & ~sch_wb_q;
   // an engine may run at most one round ahead of its peer
-  wire sch_wrap = sch_round_end & ((sch_round + 1'b1 == sch_peer_round) | (sch_round == sch_peer_round));
+  wire sch_wrap = sch_round_end & sch_peer_ok;
 
   // requests to the queue
   assign sch_take_valid = sch_go_new;
@@ -302,6 +318,7 @@ module azd_tx_sched_engine (
     if (!rst_n) begin
       sch_cur_q <= {SLOT_W{1'b0}};
       sch_act_q <= 1'b0;
+      sch_qcur_q <= {Q_W{1'b0}};
       sch_def_q <= {DEF_W{1'b0}};
       sch_cont_q <= {BW_W{1'b0}};
       sch_cont_slot_q <= {SLOT_W{1'b0}};
@@ -342,12 +359,16 @@ module azd_tx_sched_engine (
         sch_dfc_q[sch_cur_q] <= sch_def_wb;
         sch_act_q <= 1'b0;
       end else if (sch_go_cur) begin
-        sch_def_q <= sch_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_cur_size};
+        sch_def_q <= (sch_sw_take ? sch_def_plus : sch_def_q) - {{(DEF_W - REC_W) {1'b0}}, sch_cur_size};
+      end else if (sch_self_wrap) begin
+        sch_def_q <= sch_def_plus;
       end
+      if (sch_switch) sch_qcur_q <= sch_quantum[sch_cand_q*Q_W+:Q_W];
 
       // search point for the ring
       if (sch_switch) sch_srch_q <= sch_cand_q + 1'b1;
       else if (sch_wrap) sch_srch_q <= {SLOT_W{1'b0}};
+      else if (sch_self_wrap) sch_srch_q <= sch_cur_q + 1'b1;
       if (sch_switch && sch_cur_done) begin
         sch_cand_v_q <= sch_find_done[SLOT_W];
         sch_cand_q <= sch_fd;
@@ -360,6 +381,9 @@ module azd_tx_sched_engine (
         sch_cand_v_q <= sch_find_wrap[SLOT_W];
         sch_cand_q <= sch_find_wrap[SLOT_W-1:0];
         sch_cand_def_q <= sch_def_wrap;
+      end else if (sch_self_wrap) begin
+        // the candidate is searched again in the new round
+        sch_cand_v_q <= 1'b0;
       end else begin
         sch_cand_v_q <= sch_find_stay[SLOT_W];
         sch_cand_q <= sch_fs;
@@ -370,11 +394,14 @@ module azd_tx_sched_engine (
       if (sch_wrap) begin
         sch_fin_q <= {SLOTS{1'b0}};
         sch_got_q <= {SLOTS{1'b0}};
+      end else if (sch_self_wrap) begin
+        sch_fin_q <= {SLOTS{1'b0}};
+        sch_got_q <= sch_cur_1h;
       end else begin
         sch_fin_q <= sch_fin_q | (sch_cur_done ? sch_cur_1h : {SLOTS{1'b0}});
         sch_got_q <= sch_got_q | ((sch_switch | sch_go_fill) ? sch_cand_1h : {SLOTS{1'b0}});
       end
-      if (sch_wrap) sch_round <= sch_round + 1'b1;
+      if (sch_wrap | sch_self_wrap) sch_round <= sch_round + 1'b1;
       sch_wb_q <= sch_cur_done | (sch_switch & sch_act_q) | sch_go_fill | sch_fill_clr;
 
       // burst continuation

@@ -789,8 +789,9 @@ module tb;
     if (errors != 0) fail("DRR share off by more than 5%");
   endtask
 
+  // after XOFF a channel sends at most the headroom budget H of 8 beats, 16 x 8 data words
   task automatic t_xoff();
-    int bound = 2 * cfg_bmax;
+    int bound = 16 * 8;
     src_full = 1;
     for (int r = 0; r < 120; r++) for (int c = 0; c < 8; c++) add_pkt(c, $urandom_range(64, 1518));
     for (int k = 0; k < 60; k++) begin
@@ -929,6 +930,7 @@ module tb;
       fail("no packet was checked");
     $display("beats %0d, data words %0d, burst words %0d, idle words %0d, packets checked %0d",
              beats_out, data_out, ctrl_out, idle_out, split_checked);
+    if ($test$plusargs("stats")) show_stats();
     $display("TEST PASSED");
     $finish;
   end
