@@ -26,6 +26,9 @@ module azd_tx_sched_chk #(
     input logic [3:0] cred,
     input logic [1:0] pop,
     input logic [WIN_W-1:0] slot_infl,
+    input logic [6:0] part,
+    input logic [5:0] part_slot,
+    input logic [WIN_W-1:0] part_infl,
     input logic [6:0] new_w,
     input logic [1:0] round,
     input logic [1:0] peer_round
@@ -98,9 +101,12 @@ module azd_tx_sched_chk #(
   a_pop_bound :
   assert property (cred + 4'(pop) <= 4'(CREDITS) + 4'(rd_valid));
 
-  // per-channel window behind the XOFF bound
+  // per-channel window behind the XOFF bound; words of the head burst already sent are off
   a_window :
-  assert property (take_valid |-> 9'(slot_infl) + 9'(new_w) <= 9'(win));
+  assert property (take_valid |-> 9'(slot_infl) + 9'(new_w) <=
+                   9'(win) + ((part_slot == take_slot) ? 9'(part) : 9'd0));
+  a_part_in_slot :
+  assert property (WIN_W'(part) <= part_infl);
 
   // the two engines stay within one round of each other
   a_rounds :
@@ -136,6 +142,9 @@ bind azd_tx_sched_engine azd_tx_sched_chk #(
     .cred(sch_cred_q),
     .pop(pk_pop),
     .slot_infl(sch_infl_q[sch_new_slot]),
+    .part(sch_part_q),
+    .part_slot(sch_part_slot_q),
+    .part_infl(sch_infl_q[sch_part_slot_q]),
     .new_w(sch_new_w),
     .round(sch_round),
     .peer_round(sch_peer_round)

@@ -129,7 +129,10 @@ module azd_burst_pack (
 
   // chunk fifos, one per engine, each giving one chunk per cycle
   wire [FIFO_CNT_W-1:0] pk_cnt[0:ENGINES-1];
+  // the count of whole bursts is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [FIFO_CNT_W-1:0] pk_cb[0:ENGINES-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [META_W-1:0] pk_head[0:ENGINES-1];
   wire [AZD_BEAT_W-1:0] pk_head_data[0:ENGINES-1];
   reg [ENGINES-1:0] pk_pop;
@@ -215,10 +218,11 @@ module azd_burst_pack (
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
   wire [POS_W-1:0] pk_lim = pk_emit_d ? BEAT2_P : BEAT_P;
 
-  // slot a
+  // slot a; a burst may start with its first chunk, since the scheduler sends the rest in
+  // the following cycles
   wire [ENGINES-1:0] pk_avail_a;
-  assign pk_avail_a[0] = (pk_cnt[0] != 0) && (pk_cb[0] != 0);
-  assign pk_avail_a[1] = (pk_cnt[1] != 0) && (pk_cb[1] != 0);
+  assign pk_avail_a[0] = pk_cnt[0] != 0;
+  assign pk_avail_a[1] = pk_cnt[1] != 0;
 
   reg [1:0] a_src;
   reg a_cont;

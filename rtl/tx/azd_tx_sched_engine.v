@@ -55,6 +55,8 @@ module azd_tx_sched_engine (
   localparam [DEF_W-1:0] DEF_MAX = {DEF_W{1'b1}};
   localparam [BW_W-1:0] BEAT_BW = AZD_BEAT_WORDS[BW_W-1:0];
   localparam [NW_W-1:0] BEAT_NW = AZD_BEAT_WORDS[NW_W-1:0];
+  localparam integer MULTI_BYTES = 8 * AZD_BEAT_WORDS;
+  localparam [REC_W-1:0] MULTI_B = MULTI_BYTES[REC_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -95,6 +97,7 @@ module azd_tx_sched_engine (
   // the previous cycle is held out because its record does not show that take yet.
   reg [SLOTS-1:0] sch_sizable_q;
   reg [SLOTS-1:0] sch_last_q;
+  reg [SLOTS-1:0] sch_multi_q;
   reg [REC_W-1:0] sch_size_q[0:SLOTS-1];
   wire [SLOTS-1:0] sch_elig = sch_sizable_q & sch_xon;
 
@@ -111,8 +114,10 @@ module azd_tx_sched_engine (
           sch_size_q[gs] <= {REC_W{1'b0}};
           sch_sizable_q[gs] <= 1'b0;
           sch_last_q[gs] <= 1'b0;
+          sch_multi_q[gs] <= 1'b0;
         end else begin
           sch_size_q[gs] <= size;
+          sch_multi_q[gs] <= size > MULTI_B;
           sch_sizable_q[gs] <= big | mid | rest;
           sch_last_q[gs] <= re && (rb == size);
         end
@@ -229,22 +234,32 @@ module azd_tx_sched_engine (
   wire sch_nxt_ok = sch_cand_ok && !sch_nxt_held && sch_elig[sch_cand_q] &&
       (sch_cand_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size});
 
+  // a burst starts only with credits for all its chunks, so that its continuation is never
+  // held and the packer may place it before the rest has arrived
   wire sch_cred_ok = sch_cred_q != {CRED_W{1'b0}};
+  wire sch_cred2_ok = sch_cred_q >= 2;
+  wire sch_cur_cred = sch_multi_q[sch_cur_q] ? sch_cred2_ok : sch_cred_ok;
+  wire sch_nxt_cred = sch_multi_q[sch_cand_q] ? sch_cred2_ok : sch_cred_ok;
 
   // words of each slot between issue and the packer output stay within cfg_win, which
   // bounds what a channel sends after XOFF; the engine as a whole keeps about the
   // pipeline's worth in flight, so that bursts do not queue in front of the packer
+  // the words of the head burst that already left are taken off its slot, sch_part_q
   reg [BF_CNT_W-1:0] sch_bf_cnt_q;
   reg [WIN_W-1:0] sch_eng_infl_q;
+  reg [BW_W-1:0] sch_part_q;
+  reg [SLOT_W-1:0] sch_part_slot_q;
+  wire [WIN_W:0] sch_part_w = {{(WIN_W + 1 - BW_W) {1'b0}}, sch_part_q};
+  wire [WIN_W:0] sch_eng_lim = ENG_WIN[WIN_W:0] + sch_part_w;
+  wire [WIN_W:0] sch_cur_lim = {1'b0, cfg_win} + ((sch_part_slot_q == sch_cur_q) ? sch_part_w : {(WIN_W + 1) {1'b0}});
+  wire [WIN_W:0] sch_nxt_lim = {1'b0, cfg_win} + ((sch_part_slot_q == sch_cand_q) ? sch_part_w : {(WIN_W + 1) {1'b0}});
   wire sch_bf_room = sch_bf_cnt_q != BF_DEPTH[BF_CNT_W-1:0];
-  wire sch_eng_room_cur = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <=
-      ENG_WIN[WIN_W:0];
-  wire sch_eng_room_nxt = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <=
-      ENG_WIN[WIN_W:0];
-  wire sch_cur_win = ({1'b0, sch_infl_q[sch_cur_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= {1'b0, cfg_win};
+  wire sch_eng_room_cur = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= sch_eng_lim;
+  wire sch_eng_room_nxt = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= sch_eng_lim;
+  wire sch_cur_win = ({1'b0, sch_infl_q[sch_cur_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= sch_cur_lim;
   wire sch_cur_room = sch_bf_room && sch_eng_room_cur && sch_cur_win;
   wire sch_nxt_room = sch_bf_room && sch_eng_room_nxt &&
-      (({1'b0, sch_infl_q[sch_cand_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= {1'b0, cfg_win});
+      (({1'b0, sch_infl_q[sch_cand_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= sch_nxt_lim);
 
   wire sch_in_cont = sch_cont_q != {BW_W{1'b0}};
 
@@ -265,10 +280,10 @@ module azd_tx_sched_engine (
   wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_held & ~sch_sw_short;
   wire sch_cur_yield = sch_act_q & sch_cur_ok & ~sch_in_cont & ~sch_cur_win;
   wire sch_go_cont = sch_in_cont & sch_cred_ok;
-  wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cred_ok & sch_cur_room;
+  wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cur_cred & sch_cur_room;
   wire sch_sw_take = sch_alone & sch_go_cur & (sch_def_q < sch_bmax2_def);
   wire sch_self_wrap = sch_sw_cont | sch_sw_short | sch_sw_take;
-  wire sch_nxt_go = sch_nxt_ok & sch_cred_ok & sch_nxt_room;
+  wire sch_nxt_go = sch_nxt_ok & sch_nxt_cred & sch_nxt_room;
   wire sch_switch = ~sch_in_cont & sch_cand_ok & (sch_cur_done | ~sch_act_q | (sch_cur_yield & sch_nxt_go));
   wire sch_go_nxt = sch_switch & sch_nxt_go;
   // while the current slot is held after its own burst, the candidate fills the cycle
@@ -432,6 +447,15 @@ module azd_tx_sched_engine (
   wire [BW_W-1:0] sch_bf_head_w = sch_bf_w_q[sch_bf_rp_q];
   wire sch_retire = (sch_bf_cnt_q != {BF_CNT_W{1'b0}}) &&
       (sch_done_sum >= {{(WIN_W + 1 - BW_W) {1'b0}}, sch_bf_head_w});
+  wire [WIN_W-1:0] sch_done_d = sch_retire ?
+      sch_done_sum[WIN_W-1:0] - {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} : sch_done_sum[WIN_W-1:0];
+
+  // head after this cycle; a burst written now is the head when the list runs empty
+  wire [BF_PTR_W-1:0] sch_bf_rp_d = sch_bf_rp_q + {{(BF_PTR_W - 1) {1'b0}}, sch_retire};
+  wire sch_head_new = sch_go_new && (sch_bf_rp_d == sch_bf_wp_q);
+  wire [BW_W-1:0] sch_head_w_d = sch_head_new ? sch_new_w : sch_bf_w_q[sch_bf_rp_d];
+  wire [SLOT_W-1:0] sch_head_slot_d = sch_head_new ? sch_new_slot : sch_bf_slot_q[sch_bf_rp_d];
+  wire sch_head_v_d = sch_head_new || (sch_bf_cnt_q > {{(BF_CNT_W - 1) {1'b0}}, sch_retire});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -439,6 +463,8 @@ module azd_tx_sched_engine (
       sch_bf_rp_q  <= {BF_PTR_W{1'b0}};
       sch_bf_cnt_q <= {BF_CNT_W{1'b0}};
       sch_done_q   <= {WIN_W{1'b0}};
+      sch_part_q   <= {BW_W{1'b0}};
+      sch_part_slot_q <= {SLOT_W{1'b0}};
       for (i = 0; i < BF_DEPTH; i = i + 1) begin
         sch_bf_slot_q[i] <= {SLOT_W{1'b0}};
         sch_bf_w_q[i] <= {BW_W{1'b0}};
@@ -456,8 +482,11 @@ module azd_tx_sched_engine (
       if (sch_retire) sch_bf_rp_q <= sch_bf_rp_q + 1'b1;
       sch_bf_cnt_q <= sch_bf_cnt_q + {{(BF_CNT_W - 1) {1'b0}}, sch_go_new} -
           {{(BF_CNT_W - 1) {1'b0}}, sch_retire};
-      sch_done_q <= sch_retire ? sch_done_sum[WIN_W-1:0] - {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} :
-          sch_done_sum[WIN_W-1:0];
+      sch_done_q <= sch_done_d;
+      sch_part_slot_q <= sch_head_slot_d;
+      if (!sch_head_v_d) sch_part_q <= {BW_W{1'b0}};
+      else if (sch_done_d < {{(WIN_W - BW_W) {1'b0}}, sch_head_w_d}) sch_part_q <= sch_done_d[BW_W-1:0];
+      else sch_part_q <= sch_head_w_d;
       for (i = 0; i < SLOTS; i = i + 1) begin
         sch_infl_q[i] <= sch_infl_q[i] +
             ((sch_go_new && (sch_new_slot == i[SLOT_W-1:0])) ? {{(WIN_W - BW_W) {1'b0}}, sch_new_w} : {WIN_W{1'b0}}) -

@@ -856,6 +856,7 @@ module tb;
   // ------------------------------------------------------------------
   initial begin
     real eff, idle_frac;
+    int quantum;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "basic";
     void'($urandom(seed));
@@ -866,7 +867,8 @@ module tb;
     cfg_bshort = 8;
     cfg_bmin = 8;
     cfg_min_en = 1;
-    for (int c = 0; c < NCH; c++) set_quantum(c, 2048);
+    if (!$value$plusargs("quantum=%d", quantum)) quantum = 2048;
+    for (int c = 0; c < NCH; c++) set_quantum(c, quantum);
     fc_xon = '1;
     src_rate = 100;
     src_full = 0;
