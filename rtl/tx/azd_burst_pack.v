@@ -38,9 +38,9 @@ module azd_burst_pack (
   localparam integer POS_W = 6;
   localparam integer GAP_MAX = 63;
   localparam integer TAG_W = 2;
-  localparam integer RING_ROWS = 5;
+  localparam integer RING_ROWS = 4;
   localparam integer RING_WORDS = RING_ROWS * AZD_BEAT_WORDS;
-  localparam integer ROW_W = 3;
+  localparam integer ROW_W = 2;
   localparam [POS_W-1:0] BEAT_P = AZD_BEAT_WORDS[POS_W-1:0];
   localparam [POS_W-1:0] BEAT2_P = 2 * BEAT_P;
   localparam [POS_W-1:0] BUF_LAST_P = BUF_LAST[POS_W-1:0];
@@ -216,6 +216,8 @@ module azd_burst_pack (
   wire pk_p0 = pk_pend_q && !(pk_emit_q && pk_fill_lt);
   wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_adv} + {1'b0, pk_emit_q};
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
+  // with two beats waiting at the output the buffer has two rows of the ring
+  wire [POS_W-1:0] pk_buf_last = pk_emit_d ? BUF_LAST_P : BEAT2_P - 1'b1;
   wire [POS_W-1:0] pk_lim = pk_emit_d ? BEAT2_P : BEAT_P;
 
   // slot a; a burst may start with its first chunk, since the scheduler sends the rest in
@@ -287,7 +289,7 @@ module azd_burst_pack (
     else if (pk_avail_a[!pk_turn_q]) a_src = {1'b0, !pk_turn_q};
     a_meta = (a_src == SRC_E1) ? pk_head[1] : pk_head[0];
     a_n = (a_src == SRC_MSG) ? 6'd1 : {1'b0, a_meta[M_WORDS_LO+:NW_W]};
-    room = BUF_LAST_P - pk_f0;
+    room = pk_buf_last - pk_f0;
     if (pk_open_q) begin
       a_cont = (pk_cnt[pk_open_e_q] != 0) && (a_n <= room);
       len = {1'b0, a_n};
@@ -350,7 +352,7 @@ module azd_burst_pack (
     end
     b_meta = b_src[0] ? pk_head[1] : pk_head[0];
     b_n = (b_src == SRC_MSG) ? 6'd1 : {1'b0, b_meta[M_WORDS_LO+:NW_W]};
-    room = BUF_LAST_P - f1;
+    room = pk_buf_last - f1;
     if (open1) begin
       b_cont = (b_src != SRC_NONE) && !took_a[oe1] && (pk_cnt[oe1] != 0) && (b_n <= room);
       len = {1'b0, b_n};
@@ -540,28 +542,21 @@ module azd_burst_pack (
     end
   end
 
-  // ring of five beat rows: the head row is the output, emitted rows follow it, and the
-  // packing buffer is the next three rows from the base row
+  // ring of four beat rows: the head row is the output, emitted rows follow it, and the
+  // packing buffer is the rest from the base row
   reg [ROW_W-1:0] pk_head_row_q;
   reg [ROW_W-1:0] pk_base_row_q;
   reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
   reg [RING_WORDS-1:0] pk_ring_ctl_q;
   reg [TAG_W-1:0] pk_ring_tag_q[0:RING_WORDS-1];
 
-  function [ROW_W-1:0] row_inc;
-    input [ROW_W-1:0] row;
-    begin
-      row_inc = (row == RING_ROWS[ROW_W-1:0] - 1'b1) ? {ROW_W{1'b0}} : row + 1'b1;
-    end
-  endfunction
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pk_head_row_q <= {ROW_W{1'b0}};
       pk_base_row_q <= {{(ROW_W - 1) {1'b0}}, 1'b1};
     end else begin
-      if (pk_adv) pk_head_row_q <= row_inc(pk_head_row_q);
-      if (pk_emit_q) pk_base_row_q <= row_inc(pk_base_row_q);
+      if (pk_adv) pk_head_row_q <= pk_head_row_q + 1'b1;
+      if (pk_emit_q) pk_base_row_q <= pk_base_row_q + 1'b1;
     end
   end
 
@@ -569,9 +564,8 @@ module azd_burst_pack (
   genvar gw;
   generate
     for (gr = 0; gr < RING_ROWS; gr = gr + 1) begin : g_row
-      // buffer row of this ring row, three or more when outside the buffer
-      wire [ROW_W:0] ahead = {1'b0, gr[ROW_W-1:0]} + RING_ROWS[ROW_W:0] - {1'b0, pk_base_row_q};
-      wire [ROW_W:0] rel = (ahead >= RING_ROWS[ROW_W:0]) ? ahead - RING_ROWS[ROW_W:0] : ahead;
+      // buffer row of this ring row, three when it holds an emitted beat
+      wire [ROW_W-1:0] rel = gr[ROW_W-1:0] - pk_base_row_q;
       wire consume = pk_adv && (pk_head_row_q == gr[ROW_W-1:0]);
       reg [AZD_BEAT_WORDS-1:0] md[0:1];
       reg [AZD_BEAT_WORDS-1:0] mc[0:1];
@@ -654,11 +648,19 @@ module azd_burst_pack (
   reg [AZD_BEAT_W-1:0] pk_out_data;
   reg [AZD_BEAT_WORDS-1:0] pk_out_ctrl;
   reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag;
+  integer r;
   always @* begin
-    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[pk_head_row_q*AZD_BEAT_WORDS+i];
-      pk_out_ctrl[i] = pk_ring_ctl_q[pk_head_row_q*AZD_BEAT_WORDS+i];
-      pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[pk_head_row_q*AZD_BEAT_WORDS+i];
+    pk_out_data = {AZD_BEAT_W{1'b0}};
+    pk_out_ctrl = {AZD_BEAT_WORDS{1'b0}};
+    pk_out_tag  = {AZD_BEAT_WORDS * TAG_W{1'b0}};
+    for (r = 0; r < RING_ROWS; r = r + 1) begin
+      if (pk_head_row_q == r[ROW_W-1:0]) begin
+        for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[r*AZD_BEAT_WORDS+i];
+          pk_out_ctrl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
+          pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
+        end
+      end
     end
   end
 
