@@ -131,11 +131,18 @@ Transmitter
 -----------
 
 The scheduler gates each burst start with ``fc_xon[c]``. A burst that has
-started is finished. After the scheduler samples ``fc_xon[c]`` low, at most
-``2 x BurstMax / 8`` data words of channel ``c`` (64 words with the reset
-BurstMax) leave the packer: the rest of the burst in progress and one burst
-already read. Replayed beats are not counted, since they were sent before.
-This is the bound the testbench checks.
+started is finished. The scheduler counts the data words of each channel that
+it has issued and that have not yet left the packer, and it starts a burst
+only while that count plus the burst is at most ``16 x H``, 128 words with the
+budget ``H = 8``. The bound does not depend on BurstMax.
+
+The testbench checks it as follows. Take a rising edge of ``clk`` at which
+``fc_xon[c]`` is low, so that the scheduler samples XOFF there. The data words
+of channel ``c`` in the beats that leave the packer at later edges (edges
+with ``map_tx_adv & ~rt_pk_hold``), up to the next edge at which
+``fc_xon[c]`` is sampled high, number at most 128. Control words are not
+counted. Replayed beats leave the retry transmitter and not the packer, so
+they are not counted either.
 
 In-band calendar
 ~~~~~~~~~~~~~~~~

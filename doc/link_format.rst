@@ -395,6 +395,21 @@ XOFF. A channel whose queue is empty at the end of a visit has its deficit
 cleared. Between two visits of a backlogged channel at XON, every other
 channel is visited at most once.
 
+The round is kept by two engines, one for the channels of each slice. The
+engine of slice 0 also serves channel 64 and that of slice 1 channel 65, the
+packer takes bursts from the two in turn, and neither engine runs more than
+one round ahead of the other. A channel that is the only one ready in its
+engine opens the next round itself as its deficit runs low, so a channel
+alone is served without gaps.
+
+Under full load every backlogged channel gets its quantum once per round, so
+a channel's share of the data sent is its quantum over the sum of the quanta
+of the backlogged channels. With the reset quanta and channels 0 to 65
+backlogged, the AXI request channel 64 gets 1/66 of the link, about 0.22 data
+words per cycle or 2.5% of one write beat of 9 words per cycle. With
+QUANTUM[64] at its maximum of 4095 its share is 4095 / (4095 + 65 x 256),
+about 20%.
+
 XOFF stops a channel at its next burst boundary. Channel 66 (doorbell) is
 not in the round. A pending message is placed at the packer's next burst
 boundary at XON, at most one per beat. Channel 65 (AXI responses) is never

@@ -48,6 +48,41 @@ azd_link_mgr       bring-up, lane health, maps, reset epoch
 azd_regs           APB registers, counters, interrupt
 =================  ==========================================================
 
+Transmit front end
+------------------
+
+Each transmit queue shows the scheduler the packet-length records of its
+channels. The protocol queues of channels 64 and 65 show the same head record
+on ``axq_rec_*`` and ``axc_rec_*``, and take and read requests on
+``sch_axq_*`` and ``sch_axc_*`` mean the same as on a slice queue.
+
+=====================  ======  ===================================================
+Signal                 Width   Meaning
+=====================  ======  ===================================================
+txqS_rec_bytes         32x12   bytes of the head packet queued and not yet taken
+txqS_rec_end           32      the head packet's last byte is queued
+txqS_rec_sop           32      no burst of the head packet has been taken
+txqS_rec2_bytes        32x12   bytes of the next packet queued, 0 when none
+txqS_rec2_end          32      the next packet's last byte is queued
+schS_take_valid        1       a burst of ``schS_take_bytes`` is taken from
+                               channel ``schS_take_chan``
+schS_take_last         1       the burst ends its packet, the next record moves
+                               to the head
+schS_rd_valid          1       read ``schS_rd_words`` (1 to 16) words of channel
+                               ``schS_rd_chan``, one read per beat of a burst
+txqS_rd_data           1024    the words, two cycles after the request, word
+                               ``k`` in bank ``(txqS_rd_start + k) mod 16``
+=====================  ======  ===================================================
+
+The scheduler passes each read to the packer as a chunk on ``sch_ck_*``, one
+per engine and cycle, with its words, bank of the first word, SOP, last chunk
+of the burst, EOP with its byte count, and channel. Each engine holds 8 chunk
+credits. The packer returns one on ``pk_ck_pop[2e]`` for every chunk it takes
+from its queue, at most one per engine and cycle, and reports on
+``pk_done_words`` the data words of each engine in every beat that leaves it.
+A burst starts only with credits for all its chunks, so its chunks arrive in
+consecutive cycles and the packer may start it when the first has arrived.
+
 Transmit pacing
 ---------------
 

@@ -79,9 +79,11 @@ module azd_tx_sched_chk #(
   assert property (take_valid |-> (rule_big || rule_re) && take_bytes == rule_size &&
                    take_last == (rule_re && rule_rb == rule_size));
 
-  // a slot is never taken twice in a row, its record lags one take
+  // a slot is taken twice in a row only when the first take finished its packet, since the
+  // sizing of the head record lags one take
   a_take_held :
-  assert property (take_valid && $past(take_valid) |-> take_slot != $past(take_slot));
+  assert property (take_valid && $past(take_valid) && take_slot == $past(take_slot) |->
+                   $past(take_last));
 
   // deficit covers every burst of a visit
   a_deficit :

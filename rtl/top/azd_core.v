@@ -214,9 +214,13 @@ module azd_core (
   wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec_bytes;
   wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_end;
   wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_sop;
+  wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec2_bytes;
+  wire [AZD_SLICE_CHANNELS-1:0] txq0_rec2_end;
   wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec_bytes;
   wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_end;
   wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_sop;
+  wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec2_bytes;
+  wire [AZD_SLICE_CHANNELS-1:0] txq1_rec2_end;
   wire sch0_take_valid;
   wire [AZD_TDEST_W-1:0] sch0_take_chan;
   wire [REC_W-1:0] sch0_take_bytes;
@@ -571,6 +575,8 @@ module azd_core (
       .txq_rec_bytes(txq0_rec_bytes),
       .txq_rec_end(txq0_rec_end),
       .txq_rec_sop(txq0_rec_sop),
+      .txq_rec2_bytes(txq0_rec2_bytes),
+      .txq_rec2_end(txq0_rec2_end),
       .sch_take_valid(sch0_take_valid),
       .sch_take_chan(sch0_take_chan),
       .sch_take_bytes(sch0_take_bytes),
@@ -598,6 +604,8 @@ module azd_core (
       .txq_rec_bytes(txq1_rec_bytes),
       .txq_rec_end(txq1_rec_end),
       .txq_rec_sop(txq1_rec_sop),
+      .txq_rec2_bytes(txq1_rec2_bytes),
+      .txq_rec2_end(txq1_rec2_end),
       .sch_take_valid(sch1_take_valid),
       .sch_take_chan(sch1_take_chan),
       .sch_take_bytes(sch1_take_bytes),
@@ -623,9 +631,13 @@ module azd_core (
       .txq0_rec_bytes(txq0_rec_bytes),
       .txq0_rec_end(txq0_rec_end),
       .txq0_rec_sop(txq0_rec_sop),
+      .txq0_rec2_bytes(txq0_rec2_bytes),
+      .txq0_rec2_end(txq0_rec2_end),
       .txq1_rec_bytes(txq1_rec_bytes),
       .txq1_rec_end(txq1_rec_end),
       .txq1_rec_sop(txq1_rec_sop),
+      .txq1_rec2_bytes(txq1_rec2_bytes),
+      .txq1_rec2_end(txq1_rec2_end),
       .sch0_take_valid(sch0_take_valid),
       .sch0_take_chan(sch0_take_chan),
       .sch0_take_bytes(sch0_take_bytes),

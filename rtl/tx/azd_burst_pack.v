@@ -65,7 +65,9 @@ module azd_burst_pack (
   localparam [TAG_W-1:0] TAG_NONE = 2'd0;
   localparam [TAG_W-1:0] TAG_MSG = 2'd3;
 
-  localparam [AZD_WORD_W-1:0] IDLE_WORD = {AZD_CW_IDLE, AZD_EOPF_NONE, 57'd0};
+  // placeholder fields of a control word: kind, EOP_Format, channel
+  localparam integer CW_W = 3 + 4 + AZD_CH_W;
+  localparam [CW_W-1:0] IDLE_CW = {AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -218,7 +220,9 @@ module azd_burst_pack (
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
   // with two beats waiting at the output the buffer has two rows of the ring
   wire [POS_W-1:0] pk_buf_last = pk_emit_d ? BUF_LAST_P : BEAT2_P - 1'b1;
-  wire [POS_W-1:0] pk_lim = pk_emit_d ? BEAT2_P : BEAT_P;
+  // a burst starts only within the first row of the buffer, so that a message finds at
+  // most that row and the emitted beats ahead of it
+  wire [POS_W-1:0] pk_lim = BEAT_P;
 
   // slot a; a burst may start with its first chunk, since the scheduler sends the rest in
   // the following cycles
@@ -430,7 +434,7 @@ module azd_burst_pack (
   reg [POS_W-1:0] pa_cpos_q[0:1];
   reg [POS_W-1:0] pa_dpos_q[0:1];
   reg [POS_W-1:0] pa_dend_q[0:1];
-  reg [AZD_WORD_W-1:0] pa_ctrl_q[0:1];
+  reg [CW_W-1:0] pa_cw_q[0:1];
   reg [3:0] pa_ceopf_q[0:1];
   reg [TAG_W-1:0] pa_tag_q[0:1];
   reg [AZD_POS_W-1:0] pa_rot_q[0:ENGINES-1];
@@ -458,7 +462,7 @@ module azd_burst_pack (
         pa_cpos_q[i]  <= {POS_W{1'b0}};
         pa_dpos_q[i]  <= {POS_W{1'b0}};
         pa_dend_q[i]  <= {POS_W{1'b0}};
-        pa_ctrl_q[i]  <= {AZD_WORD_W{1'b0}};
+        pa_cw_q[i]    <= IDLE_CW;
         pa_ceopf_q[i] <= AZD_EOPF_NONE;
         pa_tag_q[i]   <= TAG_NONE;
         pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
@@ -486,8 +490,8 @@ module azd_burst_pack (
       pa_dpos_q[1] <= b_dpos;
       pa_dend_q[0] <= a_dpos + a_n;
       pa_dend_q[1] <= b_dpos + b_n;
-      pa_ctrl_q[0] <= ctrl_word({2'b11, a_sop}, a_open_eopf, a_chan);
-      pa_ctrl_q[1] <= ctrl_word({2'b11, b_sop}, b_open_eopf, b_chan);
+      pa_cw_q[0] <= {2'b11, a_sop, a_open_eopf, a_chan};
+      pa_cw_q[1] <= {2'b11, b_sop, b_open_eopf, b_chan};
       pa_ceopf_q[0] <= a_eopf;
       pa_ceopf_q[1] <= b_eopf;
       pa_tag_q[0] <= a_tag;
@@ -515,7 +519,11 @@ module azd_burst_pack (
   wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
-      wire [AZD_BEAT_W-1:0] st0 = pk_head_data[ge];
+      // a message enters as word 0 of a chunk that starts in bank 0
+      wire [AZD_BEAT_W-1:0] st0 = {
+        pk_head_data[ge][AZD_BEAT_W-1:AZD_WORD_W],
+        pa_pmsg_q[ge] ? pa_msg_q : pk_head_data[ge][AZD_WORD_W-1:0]
+      };
       wire [AZD_BEAT_W-1:0] st1 = pa_rot_q[ge][0] ? {st0[AZD_WORD_W-1:0], st0[AZD_BEAT_W-1:AZD_WORD_W]} : st0;
       wire [AZD_BEAT_W-1:0] st2 = pa_rot_q[ge][1] ?
           {st1[2*AZD_WORD_W-1:0], st1[AZD_BEAT_W-1:2*AZD_WORD_W]} : st1;
@@ -523,7 +531,7 @@ module azd_burst_pack (
           {st2[4*AZD_WORD_W-1:0], st2[AZD_BEAT_W-1:4*AZD_WORD_W]} : st2;
       wire [AZD_BEAT_W-1:0] st4 = pa_rot_q[ge][3] ?
           {st3[8*AZD_WORD_W-1:0], st3[AZD_BEAT_W-1:8*AZD_WORD_W]} : st3;
-      assign pk_path_data[ge] = pa_pmsg_q[ge] ? {AZD_BEAT_WORDS{pa_msg_q}} : st4;
+      assign pk_path_data[ge] = st4;
     end
   endgenerate
 
@@ -546,8 +554,10 @@ module azd_burst_pack (
   // packing buffer is the rest from the base row
   reg [ROW_W-1:0] pk_head_row_q;
   reg [ROW_W-1:0] pk_base_row_q;
+  // data words are stored whole, control words as their placeholder fields
   reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
   reg [RING_WORDS-1:0] pk_ring_ctl_q;
+  reg [CW_W-1:0] pk_ring_cw_q[0:RING_WORDS-1];
   reg [TAG_W-1:0] pk_ring_tag_q[0:RING_WORDS-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -603,40 +613,44 @@ module azd_burst_pack (
         wire d0 = (md[0][gw] && !pa_path_q[0]) || (md[1][gw] && !pa_path_q[1]);
         wire d1 = (md[0][gw] && pa_path_q[0]) || (md[1][gw] && pa_path_q[1]);
         wire cw = mx[1][gw] || mc[1][gw] || mx[0][gw] || mc[0][gw] || consume;
-        reg [AZD_WORD_W-1:0] cw_word;
+        reg [CW_W-1:0] cw_fields;
         reg cw_full;
         always @* begin
           if (mx[1][gw]) begin
-            cw_word = {AZD_CW_IDLE, pa_ceopf_q[1], 57'd0};
+            cw_fields = {AZD_CW_IDLE, pa_ceopf_q[1], {AZD_CH_W{1'b0}}};
             cw_full = pa_ceopf_q[1] != AZD_EOPF_NONE;
           end else if (mc[1][gw]) begin
-            cw_word = pa_ctrl_q[1];
+            cw_fields = pa_cw_q[1];
             cw_full = 1'b1;
           end else if (mx[0][gw]) begin
-            cw_word = {AZD_CW_IDLE, pa_ceopf_q[0], 57'd0};
+            cw_fields = {AZD_CW_IDLE, pa_ceopf_q[0], {AZD_CH_W{1'b0}}};
             cw_full = pa_ceopf_q[0] != AZD_EOPF_NONE;
           end else if (mc[0][gw]) begin
-            cw_word = pa_ctrl_q[0];
+            cw_fields = pa_cw_q[0];
             cw_full = 1'b1;
           end else begin
-            cw_word = IDLE_WORD;
+            cw_fields = IDLE_CW;
             cw_full = 1'b0;
           end
         end
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            pk_ring_q[W] <= IDLE_WORD;
-            pk_ring_ctl_q[W] <= 1'b1;
-            pk_ring_tag_q[W] <= TAG_NONE;
-          end else if (d0 || d1) begin
+        always @(posedge clk) begin
+          if (d0 || d1)
             pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
                 pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            pk_ring_ctl_q[W] <= 1'b1;
+            pk_ring_cw_q[W]  <= IDLE_CW;
+            pk_ring_tag_q[W] <= TAG_NONE;
+          end else if (d0 || d1) begin
             pk_ring_ctl_q[W] <= 1'b0;
             pk_ring_tag_q[W] <= md[1][gw] ? pa_tag_q[1] : pa_tag_q[0];
           end else if (cw) begin
-            pk_ring_q[W] <= cw_word;
             pk_ring_ctl_q[W] <= 1'b1;
+            pk_ring_cw_q[W]  <= cw_fields;
             pk_ring_tag_q[W] <= {1'b0, cw_full};
           end
         end
@@ -656,7 +670,11 @@ module azd_burst_pack (
     for (r = 0; r < RING_ROWS; r = r + 1) begin
       if (pk_head_row_q == r[ROW_W-1:0]) begin
         for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[r*AZD_BEAT_WORDS+i];
+          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i] ?
+              ctrl_word(pk_ring_cw_q[r*AZD_BEAT_WORDS+i][CW_W-1-:3],
+                        pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W+:4],
+                        pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W-1:0]) :
+              pk_ring_q[r*AZD_BEAT_WORDS+i];
           pk_out_ctrl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
           pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
         end

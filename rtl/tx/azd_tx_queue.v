@@ -11,6 +11,8 @@ module azd_tx_queue (
     txq_rec_bytes,
     txq_rec_end,
     txq_rec_sop,
+    txq_rec2_bytes,
+    txq_rec2_end,
     sch_take_valid,
     sch_take_chan,
     sch_take_bytes,
@@ -69,6 +71,8 @@ module azd_tx_queue (
   output wire [CH*REC_W-1:0] txq_rec_bytes;
   output wire [CH-1:0] txq_rec_end;
   output wire [CH-1:0] txq_rec_sop;
+  output wire [CH*REC_W-1:0] txq_rec2_bytes;
+  output wire [CH-1:0] txq_rec2_end;
   input wire sch_take_valid;
   input wire [AZD_TDEST_W-1:0] sch_take_chan;
   input wire [REC_W-1:0] sch_take_bytes;
@@ -307,6 +311,8 @@ module azd_tx_queue (
       assign txq_rec_bytes[gc*REC_W+:REC_W] = rb_q[0];
       assign txq_rec_end[gc] = re_q[0];
       assign txq_rec_sop[gc] = !started_q;
+      assign txq_rec2_bytes[gc*REC_W+:REC_W] = rb_q[1];
+      assign txq_rec2_end[gc] = re_q[1];
     end
   endgenerate
 

@@ -9,9 +9,13 @@ module azd_tx_sched (
     txq0_rec_bytes,
     txq0_rec_end,
     txq0_rec_sop,
+    txq0_rec2_bytes,
+    txq0_rec2_end,
     txq1_rec_bytes,
     txq1_rec_end,
     txq1_rec_sop,
+    txq1_rec2_bytes,
+    txq1_rec2_end,
     sch0_take_valid,
     sch0_take_chan,
     sch0_take_bytes,
@@ -100,9 +104,13 @@ module azd_tx_sched (
   input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec_bytes;
   input wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_end;
   input wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_sop;
+  input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec2_bytes;
+  input wire [AZD_SLICE_CHANNELS-1:0] txq0_rec2_end;
   input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec_bytes;
   input wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_end;
   input wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_sop;
+  input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec2_bytes;
+  input wire [AZD_SLICE_CHANNELS-1:0] txq1_rec2_end;
   output wire sch0_take_valid;
   output wire [AZD_TDEST_W-1:0] sch0_take_chan;
   output wire [REC_W-1:0] sch0_take_bytes;
@@ -195,6 +203,14 @@ module azd_tx_sched (
   assign sch_rec_end[1]   = {axc_rec_end, txq1_rec_end};
   assign sch_rec_sop[1]   = {axc_rec_sop, txq1_rec_sop};
 
+  // the record after the head; the protocol queues show their head only
+  wire [SLOTS*REC_W-1:0] sch_rec2_bytes[0:ENGINES-1];
+  wire [SLOTS-1:0] sch_rec2_end[0:ENGINES-1];
+  assign sch_rec2_bytes[0] = {{REC_W{1'b0}}, txq0_rec2_bytes};
+  assign sch_rec2_end[0]   = {1'b0, txq0_rec2_end};
+  assign sch_rec2_bytes[1] = {{REC_W{1'b0}}, txq1_rec2_bytes};
+  assign sch_rec2_end[1]   = {1'b0, txq1_rec2_end};
+
   wire [ENGINES-1:0] sch_take_valid;
   wire [SLOT_W-1:0] sch_take_slot[0:ENGINES-1];
   wire [REC_W-1:0] sch_take_bytes[0:ENGINES-1];
@@ -236,6 +252,8 @@ module azd_tx_sched (
           .sch_rec_bytes (sch_rec_bytes[ge]),
           .sch_rec_end   (sch_rec_end[ge]),
           .sch_rec_sop   (sch_rec_sop[ge]),
+          .sch_rec2_bytes(sch_rec2_bytes[ge]),
+          .sch_rec2_end  (sch_rec2_end[ge]),
           .sch_take_valid(sch_take_valid[ge]),
           .sch_take_slot (sch_take_slot[ge]),
           .sch_take_bytes(sch_take_bytes[ge]),

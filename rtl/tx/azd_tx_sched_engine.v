@@ -11,6 +11,8 @@ module azd_tx_sched_engine (
     sch_rec_bytes,
     sch_rec_end,
     sch_rec_sop,
+    sch_rec2_bytes,
+    sch_rec2_end,
     sch_take_valid,
     sch_take_slot,
     sch_take_bytes,
@@ -70,6 +72,8 @@ module azd_tx_sched_engine (
   input wire [SLOTS*REC_W-1:0] sch_rec_bytes;
   input wire [SLOTS-1:0] sch_rec_end;
   input wire [SLOTS-1:0] sch_rec_sop;
+  input wire [SLOTS*REC_W-1:0] sch_rec2_bytes;
+  input wire [SLOTS-1:0] sch_rec2_end;
   output wire sch_take_valid;
   output wire [SLOT_W-1:0] sch_take_slot;
   output wire [REC_W-1:0] sch_take_bytes;
@@ -98,6 +102,10 @@ module azd_tx_sched_engine (
   reg [SLOTS-1:0] sch_sizable_q;
   reg [SLOTS-1:0] sch_last_q;
   reg [SLOTS-1:0] sch_multi_q;
+  reg [SLOTS-1:0] sch_sizable2_q;
+  reg [SLOTS-1:0] sch_last2_q;
+  reg [SLOTS-1:0] sch_multi2_q;
+  reg [REC_W-1:0] sch_size2_q[0:SLOTS-1];
   reg [REC_W-1:0] sch_size_q[0:SLOTS-1];
   wire [SLOTS-1:0] sch_elig = sch_sizable_q & sch_xon;
 
@@ -109,13 +117,29 @@ module azd_tx_sched_engine (
       wire mid = cfg_min_en && re && (rb > cfg_bmax_b) && !big;
       wire rest = re && (rb != {REC_W{1'b0}}) && (rb <= cfg_bmax_b) && !big;
       wire [REC_W-1:0] size = big ? cfg_bmax_b : (mid ? cfg_bmm_b : rb);
+
+      // the same for the next packet, used right after a take that finished the head packet
+      wire [REC_W-1:0] rb2 = sch_rec2_bytes[gs*REC_W+:REC_W];
+      wire re2 = sch_rec2_end[gs];
+      wire big2 = cfg_min_en ? (rb2 >= cfg_bpm_b) : (rb2 >= cfg_bmax_b);
+      wire mid2 = cfg_min_en && re2 && (rb2 > cfg_bmax_b) && !big2;
+      wire rest2 = re2 && (rb2 != {REC_W{1'b0}}) && (rb2 <= cfg_bmax_b) && !big2;
+      wire [REC_W-1:0] size2 = big2 ? cfg_bmax_b : (mid2 ? cfg_bmm_b : rb2);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sch_size_q[gs] <= {REC_W{1'b0}};
           sch_sizable_q[gs] <= 1'b0;
           sch_last_q[gs] <= 1'b0;
           sch_multi_q[gs] <= 1'b0;
+          sch_size2_q[gs] <= {REC_W{1'b0}};
+          sch_sizable2_q[gs] <= 1'b0;
+          sch_last2_q[gs] <= 1'b0;
+          sch_multi2_q[gs] <= 1'b0;
         end else begin
+          sch_size2_q[gs] <= size2;
+          sch_sizable2_q[gs] <= big2 | mid2 | rest2;
+          sch_last2_q[gs] <= re2 && (rb2 == size2);
+          sch_multi2_q[gs] <= size2 > MULTI_B;
           sch_size_q[gs] <= size;
           sch_multi_q[gs] <= size > MULTI_B;
           sch_sizable_q[gs] <= big | mid | rest;
@@ -220,16 +244,22 @@ module azd_tx_sched_engine (
   wire sch_no_cand = ~sch_cand_v_q;
 
   // current and next slot views
-  wire [REC_W-1:0] sch_cur_size = sch_size_q[sch_cur_q];
+  // a slot taken in the previous cycle shows a stale head record; when that take finished
+  // the packet, the sizing of the next record stands for it
+  reg sch_held_last_q;
+  wire sch_cur_held = sch_act_q && sch_held_v_q && (sch_held_slot_q == sch_cur_q);
+  wire sch_cur_next = sch_cur_held && sch_held_last_q && sch_sizable2_q[sch_cur_q];
+  wire sch_cur_wait = sch_cur_held && !sch_cur_next;
+  wire [REC_W-1:0] sch_cur_size = sch_cur_next ? sch_size2_q[sch_cur_q] : sch_size_q[sch_cur_q];
   wire [REC_W-1:0] sch_nxt_size = sch_size_q[sch_cand_q];
-  wire sch_cur_last = sch_last_q[sch_cur_q];
+  wire sch_cur_last = sch_cur_next ? sch_last2_q[sch_cur_q] : sch_last_q[sch_cur_q];
+  wire sch_cur_elig = sch_cur_next ? sch_xon[sch_cur_q] : sch_elig[sch_cur_q];
   wire sch_nxt_last = sch_last_q[sch_cand_q];
   wire [BW_W-1:0] sch_cur_w = sch_cur_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_cur_size[2:0]};
   wire [BW_W-1:0] sch_nxt_w = sch_nxt_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_nxt_size[2:0]};
 
-  wire sch_cur_held = sch_act_q && sch_held_v_q && (sch_held_slot_q == sch_cur_q);
   wire sch_nxt_held = sch_held_v_q && (sch_held_slot_q == sch_cand_q);
-  wire sch_cur_ok = sch_act_q && !sch_cur_held && sch_elig[sch_cur_q] &&
+  wire sch_cur_ok = sch_act_q && !sch_cur_wait && sch_cur_elig &&
       (sch_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_cur_size});
   wire sch_nxt_ok = sch_cand_ok && !sch_nxt_held && sch_elig[sch_cand_q] &&
       (sch_cand_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size});
@@ -238,7 +268,8 @@ module azd_tx_sched_engine (
   // held and the packer may place it before the rest has arrived
   wire sch_cred_ok = sch_cred_q != {CRED_W{1'b0}};
   wire sch_cred2_ok = sch_cred_q >= 2;
-  wire sch_cur_cred = sch_multi_q[sch_cur_q] ? sch_cred2_ok : sch_cred_ok;
+  wire sch_cur_multi = sch_cur_next ? sch_multi2_q[sch_cur_q] : sch_multi_q[sch_cur_q];
+  wire sch_cur_cred = sch_cur_multi ? sch_cred2_ok : sch_cred_ok;
   wire sch_nxt_cred = sch_multi_q[sch_cand_q] ? sch_cred2_ok : sch_cred_ok;
 
   // words of each slot between issue and the packer output stay within cfg_win, which
@@ -274,10 +305,10 @@ module azd_tx_sched_engine (
   wire [DEF_W-1:0] sch_bmax_def = {{(DEF_W - REC_W) {1'b0}}, cfg_bmax_b};
   wire [DEF_W-1:0] sch_bmax2_def = {{(DEF_W - REC_W - 1) {1'b0}}, cfg_bmax_b, 1'b0};
   wire sch_sw_cont = sch_alone & sch_in_cont & (sch_cont_slot_q == sch_cur_q) & (sch_def_q < sch_bmax_def);
-  wire sch_sw_short = sch_alone & ~sch_in_cont & ~sch_cur_ok & ~sch_cur_held;
+  wire sch_sw_short = sch_alone & ~sch_in_cont & ~sch_cur_ok & ~sch_cur_wait;
 
   // a channel held by its own window yields to the next candidate and keeps its deficit
-  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_held & ~sch_sw_short;
+  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_wait & ~sch_sw_short;
   wire sch_cur_yield = sch_act_q & sch_cur_ok & ~sch_in_cont & ~sch_cur_win;
   wire sch_go_cont = sch_in_cont & sch_cred_ok;
   wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cur_cred & sch_cur_room;
@@ -288,7 +319,7 @@ module azd_tx_sched_engine (
   wire sch_go_nxt = sch_switch & sch_nxt_go;
   // while the current slot is held after its own burst, the candidate fills the cycle
   // from its own deficit and the visit stays where it is
-  wire sch_go_fill = ~sch_in_cont & sch_cur_held & sch_nxt_go;
+  wire sch_go_fill = ~sch_in_cont & sch_cur_wait & sch_nxt_go;
   wire sch_use_nxt = sch_go_nxt | sch_go_fill;
   wire sch_go_new = sch_go_cur | sch_use_nxt;
   wire [DEF_W-1:0] sch_fill_def = sch_cand_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size};
@@ -349,6 +380,7 @@ module azd_tx_sched_engine (
       sch_fin_q <= {SLOTS{1'b0}};
       sch_got_q <= {SLOTS{1'b0}};
       sch_held_v_q <= 1'b0;
+      sch_held_last_q <= 1'b0;
       sch_held_slot_q <= {SLOT_W{1'b0}};
       sch_fill_v_q <= 2'b00;
       sch_fill_slot_q[0] <= {SLOT_W{1'b0}};
@@ -357,6 +389,7 @@ module azd_tx_sched_engine (
     end else begin
       // hold-out of the slot just taken
       sch_held_v_q <= sch_go_new;
+      sch_held_last_q <= sch_new_last;
       sch_held_slot_q <= sch_new_slot;
       sch_fill_v_q <= {sch_fill_v_q[0], sch_go_fill};
       sch_fill_slot_q[0] <= sch_cand_q;

@@ -43,6 +43,8 @@ module tb;
   logic [32*12-1:0] rec_bytes[2];
   logic [31:0] rec_end[2];
   logic [31:0] rec_sop[2];
+  logic [32*12-1:0] rec2_bytes[2];
+  logic [31:0] rec2_end[2];
   logic [1:0] take_valid;
   logic [4:0] take_chan[2];
   logic [11:0] take_bytes[2];
@@ -104,6 +106,8 @@ module tb;
           .txq_rec_bytes (rec_bytes[gs]),
           .txq_rec_end   (rec_end[gs]),
           .txq_rec_sop   (rec_sop[gs]),
+          .txq_rec2_bytes(rec2_bytes[gs]),
+          .txq_rec2_end  (rec2_end[gs]),
           .sch_take_valid(take_valid[gs]),
           .sch_take_chan (take_chan[gs]),
           .sch_take_bytes(take_bytes[gs]),
@@ -129,9 +133,13 @@ module tb;
       .txq0_rec_bytes    (rec_bytes[0]),
       .txq0_rec_end      (rec_end[0]),
       .txq0_rec_sop      (rec_sop[0]),
+      .txq0_rec2_bytes   (rec2_bytes[0]),
+      .txq0_rec2_end     (rec2_end[0]),
       .txq1_rec_bytes    (rec_bytes[1]),
       .txq1_rec_end      (rec_end[1]),
       .txq1_rec_sop      (rec_sop[1]),
+      .txq1_rec2_bytes   (rec2_bytes[1]),
+      .txq1_rec2_end     (rec2_end[1]),
       .sch0_take_valid   (take_valid[0]),
       .sch0_take_chan    (take_chan[0]),
       .sch0_take_bytes   (take_bytes[0]),
@@ -745,6 +753,7 @@ module tb;
   endtask
 
   // fill every channel, then measure over a window with the queues kept full
+  real words_per_cycle;
   task automatic t_rate(int minlen, int maxlen, int chans, int win, output real eff,
                         output real idle_frac);
     longint d0, b0, i0;
@@ -757,7 +766,17 @@ module tb;
     i0 = idle_out;
     repeat (win) @(posedge clk);
     eff = real'(data_out - d0) / real'(16 * (beats_out - b0));
+    words_per_cycle = real'(data_out - d0) / real'(win);
     idle_frac = real'(idle_out - i0) / real'(16 * (beats_out - b0));
+  endtask
+
+  task automatic t_rate_proto(int len, int win);
+    longint d0;
+    for (int r = 0; r < (win + 2000) * 16 / (len / 8) + 8; r++) add_pkt(AZD_CH_AXI_REQ, len);
+    repeat (2000) @(posedge clk);
+    d0 = ch_words[AZD_CH_AXI_REQ];
+    repeat (win) @(posedge clk);
+    words_per_cycle = real'(ch_words[AZD_CH_AXI_REQ] - d0) / real'(win);
   endtask
 
   task automatic t_drr();
@@ -915,11 +934,27 @@ module tb;
                  idle_frac);
         if (eff < 0.92) fail("uniform-size efficiency below 92%");
       end
+      // one channel alone, with the gearbox pattern: 90% of the beats leaving carry its data
       "single": begin
-        adv_mode = 0;
         src_full = 1;
         t_rate(1518, 1518, 1, 10000, eff, idle_frac);
         $display("one channel of 1518-byte packets: data %.4f of words", eff);
+        if (eff < 0.90) fail("one channel below 90% of the link");
+      end
+      // one channel of 64-byte packets, one packet per cycle offered: 85% of that rate
+      "single64": begin
+        src_full = 1;
+        adv_mode = 0;
+        t_rate(64, 64, 1, 10000, eff, idle_frac);
+        $display("one channel of 64-byte packets: %.4f packets per cycle", words_per_cycle / 8);
+        if (words_per_cycle / 8 < 0.85) fail("one channel of 64-byte packets below 0.85 per cycle");
+      end
+      // channel 64 alone with 16-beat writes of 146 words: 9 words per cycle
+      "single_axi": begin
+        adv_mode = 0;
+        t_rate_proto(1168, 10000);
+        $display("channel 64 alone: %.2f data words per cycle", words_per_cycle);
+        if (words_per_cycle < 9.0) fail("channel 64 below 9 words per cycle");
       end
       "drr": t_drr();
       "xoff": t_xoff();
@@ -928,7 +963,8 @@ module tb;
       default: fail({"unknown test ", test_name});
     endcase
 
-    if (split_checked == 0 && test_name != "full64" && test_name != "uniform" && test_name != "single" && test_name != "drr")
+    if (split_checked == 0 && test_name != "full64" && test_name != "uniform" && test_name != "single" &&
+        test_name != "single64" && test_name != "single_axi" && test_name != "drr")
       fail("no packet was checked");
     $display("beats %0d, data words %0d, burst words %0d, idle words %0d, packets checked %0d",
              beats_out, data_out, ctrl_out, idle_out, split_checked);
