@@ -21,7 +21,10 @@ Unit                Span                                         Budget  RTL
 azd_tx_queue        transfer accepted to length seen by the      2       2
                     scheduler
 azd_tx_sched        ``fc_xon`` sampled to queue words out        4       2
-azd_burst_pack      words in to beat out                         3       3 to 4
+azd_burst_pack      words in to beat out                         3       3, more
+                                                                         while beats
+                                                                         wait at the
+                                                                         output
 azd_retry_tx        beat in to beat out, replay buffer written   2       1
 azd_ctrl_stamp      beat in to stamped beat out, CRC24 filled    4       6
 azd_lane_map_tx     beat to lane words                           1       1
@@ -60,8 +63,18 @@ acknowledge round trip                          130 beats
 flow-control loop, D2D                          150 cycles
 flow-control loop, C2C                          380 cycles
 stuck lane to traffic resumed                   8 metaframes
-doorbell at the packer to its control word out  BurstMax / 8 + 1 words
+doorbell at the packer to its control word out  BurstMax / 8 + 48 words
 ==============================================  ==========================
+
+The doorbell figure counts the words that leave the packer between the
+cycle in which ``pk_mg_ready`` takes a message and its burst control word,
+while channel 66 is at XON. The message goes ahead of every burst that has
+not started, so it waits for the rest of the burst being sent, at most
+BurstMax / 8 data words, and for what the packer holds ahead of a new burst.
+That is a fixed 48 words: up to two beats waiting at the output after a
+stall and the first row of the packing buffer, since a burst control word is
+placed only in that row. A message reaches the output 3 cycles after it is
+taken at the earliest. Two messages never share a beat.
 
 The replay round trip runs from the error to the first replayed beat
 checked. At one error per 977 cycles, which is
@@ -80,6 +93,15 @@ BurstMax 256 and BurstMin 64, the budget is about 95%. These figures assume
 traffic spread over both slices. One ingress port takes at most one packet
 per cycle, so 64-byte packets on one slice alone reach 9 words per cycle,
 59% of the capacity.
+
+One channel alone is limited by the transmitter bound of
+:doc:`flow_control`. The scheduler keeps at most 128 data words of a channel
+between issue and the packer output, and a burst takes about 8 cycles from
+issue until the scheduler learns that its last word left the packer, so one
+channel of 1518-byte packets can fill about 90% of the beats. A channel of
+64-byte packets is taken once per cycle, since the scheduler sizes the next
+packet of a channel from the queue's second record while the head record
+still shows the packet just taken.
 
 Memories
 --------

@@ -66,6 +66,15 @@ module azd_burst_pack_chk #(
   a_two_bursts :
   assert property (bursts_in(beat_data, beat_ctrl) <= 2);
 
+  // at most one doorbell message in a beat
+  function automatic int msgs_in(logic [1023:0] data, logic [15:0] ctrl);
+    int n = 0;
+    for (int i = 0; i < 16; i++) if (ctrl[i] && data[64*i+62] && data[64*i+32+:7] == 7'd66) n++;
+    return n;
+  endfunction
+  a_one_msg :
+  assert property (msgs_in(beat_data, beat_ctrl) <= 1);
+
   // doorbell handshake
   a_msg_hold :
   assert property (mg_valid && !mg_ready |=> mg_valid && $stable(mg_data));

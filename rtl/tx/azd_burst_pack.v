@@ -194,7 +194,7 @@ module azd_burst_pack (
   reg [3:0] pk_pend_eopf_q;
   reg pk_emit_q;
   reg pk_turn_q;
-  reg pk_msg_blk_q;
+  reg [POS_W-1:0] pk_msg_lim_q;
   reg [1:0] pk_out_cnt_q;
 
   wire pk_adv = map_tx_adv & ~rt_pk_hold;
@@ -216,6 +216,11 @@ module azd_burst_pack (
       pk_gap_q, BEAT_P - pk_fill_q
   ) : pk_gap_q;
   wire pk_p0 = pk_pend_q && !(pk_emit_q && pk_fill_lt);
+
+  // a message goes ahead of every burst not yet started, one per beat: its word may not
+  // share a row with the last message's word, which sits below pk_msg_lim_q
+  wire [POS_W-1:0] pk_ml0 = !pk_emit_q ? pk_msg_lim_q :
+      ((pk_msg_lim_q < BEAT_P) ? {POS_W{1'b0}} : pk_msg_lim_q - BEAT_P);
   wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_adv} + {1'b0, pk_emit_q};
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
   // with two beats waiting at the output the buffer has two rows of the ring
@@ -246,7 +251,8 @@ module azd_burst_pack (
   reg p1;
   reg [3:0] pe1;
   reg turn1;
-  reg blk1;
+  reg [POS_W-1:0] ml1;
+  reg [POS_W-1:0] a_mpos;
   reg [ENGINES-1:0] took_a;
   reg a_msg;
   reg [3:0] a_eopf;
@@ -268,7 +274,8 @@ module azd_burst_pack (
   reg p2;
   reg [3:0] pe2;
   reg turn2;
-  reg blk2;
+  reg [POS_W-1:0] ml2;
+  reg [POS_W-1:0] b_mpos;
   reg [ENGINES-1:0] took_b;
   reg b_msg;
   reg [3:0] b_eopf;
@@ -286,7 +293,8 @@ module azd_burst_pack (
     a_pad   = 1'b0;
     a_msg   = 1'b0;
     a_padw  = (pk_g0 < pk_bs_q) ? pk_bs_q - pk_g0 : {POS_W{1'b0}};
-    msg_ok  = pk_msg_v_q && pk_msg_xon_q && (!pk_msg_blk_q || !(|pk_avail_a));
+    a_mpos  = pk_f0 + a_padw + 1'b1;
+    msg_ok  = pk_msg_v_q && pk_msg_xon_q && (a_mpos >= pk_ml0);
     if (pk_open_q) a_src = {1'b0, pk_open_e_q};
     else if (msg_ok) a_src = SRC_MSG;
     else if (pk_avail_a[pk_turn_q]) a_src = {1'b0, pk_turn_q};
@@ -304,7 +312,7 @@ module azd_burst_pack (
       a_cpos = pk_f0 + a_padw;
       a_dpos = a_cpos + 1'b1;
       if ((a_src != SRC_NONE) && (pk_f0 < pk_lim)) begin
-        if (len <= {1'b0, room}) a_start = 1'b1;
+        if ((len <= {1'b0, room}) && (a_cpos < pk_lim)) a_start = 1'b1;
         else if ((a_padw != 0) && (room != 0)) a_pad = 1'b1;
       end
     end
@@ -320,7 +328,7 @@ module azd_burst_pack (
     p1 = pk_p0;
     pe1 = pk_pend_eopf_q;
     turn1 = pk_turn_q;
-    blk1 = pk_msg_blk_q;
+    ml1 = pk_ml0;
     if (a_cont || a_start) begin
       f1 = pk_f0 + len[POS_W-1:0];
       g1 = a_cont ? sat_add(pk_g0, a_n) : a_n;
@@ -330,7 +338,7 @@ module azd_burst_pack (
       pe1 = a_eopf;
       if (a_start) begin
         turn1 = a_msg ? pk_turn_q : !a_src[0];
-        blk1  = a_msg;
+        if (a_msg) ml1 = {a_mpos[POS_W-1:4] + 1'b1, 4'd0};
       end
     end else if (a_pad) begin
       f1 = pk_f0 + ((a_padw < room) ? a_padw : room);
@@ -347,7 +355,8 @@ module azd_burst_pack (
     b_pad = 1'b0;
     b_msg = 1'b0;
     b_padw = (g1 < pk_bs_q) ? pk_bs_q - g1 : {POS_W{1'b0}};
-    msg_ok = pk_msg_v_q && !a_msg && pk_msg_xon_q && (!blk1 || !(|avail_b));
+    b_mpos = f1 + b_padw + 1'b1;
+    msg_ok = pk_msg_v_q && !a_msg && pk_msg_xon_q && (b_mpos >= ml1);
     if (a_cont || a_start) begin
       if (open1) b_src = {1'b0, oe1};
       else if (msg_ok) b_src = SRC_MSG;
@@ -367,7 +376,7 @@ module azd_burst_pack (
       b_cpos = f1 + b_padw;
       b_dpos = b_cpos + 1'b1;
       if ((b_src != SRC_NONE) && (f1 < pk_lim)) begin
-        if (len <= {1'b0, room}) b_start = 1'b1;
+        if ((len <= {1'b0, room}) && (b_cpos < pk_lim)) b_start = 1'b1;
         else if ((b_padw != 0) && (room != 0)) b_pad = 1'b1;
       end
     end
@@ -383,7 +392,7 @@ module azd_burst_pack (
     p2 = p1;
     pe2 = pe1;
     turn2 = turn1;
-    blk2 = blk1;
+    ml2 = ml1;
     if (b_cont || b_start) begin
       f2 = f1 + len[POS_W-1:0];
       g2 = b_cont ? sat_add(g1, b_n) : b_n;
@@ -393,7 +402,7 @@ module azd_burst_pack (
       pe2 = b_eopf;
       if (b_start) begin
         turn2 = b_msg ? turn1 : !b_src[0];
-        blk2  = b_msg;
+        if (b_msg) ml2 = {b_mpos[POS_W-1:4] + 1'b1, 4'd0};
       end
     end else if (b_pad) begin
       f2 = f1 + ((b_padw < room) ? b_padw : room);
@@ -451,7 +460,7 @@ module azd_burst_pack (
       pk_pend_eopf_q <= AZD_EOPF_NONE;
       pk_emit_q <= 1'b1;
       pk_turn_q <= 1'b0;
-      pk_msg_blk_q <= 1'b0;
+      pk_msg_lim_q <= {POS_W{1'b0}};
       pk_out_cnt_q <= 2'd1;
       pa_v_q <= 2'b00;
       pa_hasc_q <= 2'b00;
@@ -477,7 +486,7 @@ module azd_burst_pack (
       pk_pend_eopf_q <= pe2;
       pk_emit_q <= pk_emit_d;
       pk_turn_q <= turn2;
-      pk_msg_blk_q <= blk2;
+      pk_msg_lim_q <= ml2;
       pk_out_cnt_q <= pk_out_cnt_d;
 
       pa_v_q <= {b_place, a_place};

@@ -842,8 +842,10 @@ module tb;
     run_msgs = 0;
     repeat (200) @(posedge clk);
     if (msg_wait_on) fail("doorbell never sent");
-    $display("longest doorbell wait: %0d words (BurstMax %0d words)", msg_wait_max, cfg_bmax);
-    if (msg_wait_max > cfg_bmax + cfg_bshort + 5 * 16) fail("doorbell waited past its bound");
+    // the rest of one burst and the three beats the packer holds ahead of a message
+    $display("longest doorbell wait: %0d words (BurstMax %0d words, bound %0d)", msg_wait_max,
+             cfg_bmax, cfg_bmax + 48);
+    if (msg_wait_max > cfg_bmax + 48) fail("doorbell waited past its bound");
   endtask
 
   task automatic t_reset();
