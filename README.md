@@ -86,8 +86,9 @@ directions.
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
 
 Every top-level run checks each channel's data exactly (order, no loss, no
-duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
-disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
+duplication), the pool bound, the XOFF bound and the disparity bound. The
+testbench still checks the former XOFF bound of 2 x BurstMax words, not the
+128 words of doc/flow_control.rst. The error soak of `make test` runs two 50,000-cycle windows,
 not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
 runs the full length outside CI and was not run for this figure.
 
@@ -113,13 +114,13 @@ fails, with its reason.
 - The coverage and formal targets are not in CI yet; they join once every
   unit runs at the top level. The retry protocol is model-checked by
   `make model` outside CI.
-- One channel alone reaches 39.8% of the link. The scheduler keeps at most
-  2 x BurstMax words of a channel in flight so that the XOFF bound holds, and
-  the transmit pipeline is longer than that. A lone channel of short packets
-  issues at half rate since the scheduler's sizing was registered.
-- A doorbell message can wait up to BurstMax + BurstShort + 63 words at the
-  packer, more than the one BurstMax of the plan (measured in the
-  `tx_sched` bench; the doorbell unit itself is absent).
+- The testbench's XOFF check uses the former bound of 2 x BurstMax words
+  (64 with the reset BurstMax), while the transmitter now keeps up to 128
+  data words of a channel past the XOFF gate (doc/flow_control.rst,
+  Transmitter).
+- A doorbell message waits at the packer behind the rest of the burst being
+  sent and up to 48 words the packer holds ahead of it, BurstMax/8 + 48
+  words in all, against the one BurstMax of the plan.
 - The stamp, lane transmitter, parser, commit stage and reassembly exceed
   their latency budgets (doc/pipeline.rst). The D2D flow-control loop is
   about 170 cycles against the 150 used for the pool thresholds; the commit
@@ -134,7 +135,6 @@ fails, with its reason.
 - After a replay one stalled channel can take its slice past POOL_THRESH.XOFF
   until its sink resumes.
 - Counters 19 to 21 count cycles, so two packets in one cycle count once.
-- The packer is 162,000 cells in standalone synthesis.
 - Mutant M02 is waived: its equivalence proof did not finish. Mutants M21
   (commit stage) and M25 (scheduler) survive every test of their benches and
   have neither a killing test nor a proof yet (dv/mutants.tsv).
