@@ -91,9 +91,11 @@ A covering test marked as not yet written is in the plan of
      - Two BurstMax visits are read in one cycle, and a doorbell arriving a
        cycle later waited behind both and the read pipeline.
      - target missed
-     - The doorbell bypasses the read pipeline and goes at the packer's next
-       burst boundary.
-     - top_msg_latency (not yet written)
+     - The doorbell bypasses the read pipeline and goes ahead of every burst
+       that has not started at the packer, one message per beat. Burst
+       control words are placed only in the first row of the packing
+       buffer, so a message waits at most BurstMax / 8 + 48 words.
+     - tx_sched bench (tx_msg), top_msg_latency (not yet written)
    * - R11
      - A lane sticks. Every beat fails until the map changes, eight attempts
        ran out within half a metaframe, and a full retrain overtook the
@@ -159,3 +161,14 @@ A covering test marked as not yet written is in the plan of
      - The commit bus carries three segments, and reassembly appends three
        bursts per beat and slice.
      - top_three_commits, tx_sched bench (tx_three_close), parse bench
+   * - D3
+     - The packer placed each chunk into a 48-word buffer from any of 16
+       source words at any position, which built a full crossbar of 157,000
+       cells in standalone synthesis.
+     - area
+     - Each engine's chunk is rotated once by its destination position in a
+       four-stage shifter and written into a ring of four beat rows by word
+       enables. The chunk queues read one chunk per engine and cycle, so
+       their data sits in register-file macros.
+     - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
+       top_rate_64, top_three_commits

@@ -82,8 +82,13 @@ module azd_tx_sched_chk #(
   // a slot is taken twice in a row only when the first take finished its packet, since the
   // sizing of the head record lags one take
   a_take_held :
-  assert property (take_valid && $past(take_valid) && take_slot == $past(take_slot) |->
-                   $past(take_last));
+  assert property (take_valid && $past(
+      take_valid
+  ) && take_slot == $past(
+      take_slot
+  ) |-> $past(
+      take_last
+  ));
 
   // deficit covers every burst of a visit
   a_deficit :

@@ -152,17 +152,17 @@ module azd_burst_pack (
       };
 
       azd_burst_pack_fifo u_fifo (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .pk_wr        (sch_ck_valid[ge]),
-          .pk_wr_data   (sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
-          .pk_wr_meta   (wr_meta),
-          .pk_wr_last   (sch_ck_last[ge]),
-          .pk_pop       (pk_pop[ge]),
-          .pk_cnt       (pk_cnt[ge]),
-          .pk_cb        (pk_cb[ge]),
-          .pk_head      (pk_head[ge]),
-          .pk_head_data (pk_head_data[ge])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .pk_wr       (sch_ck_valid[ge]),
+          .pk_wr_data  (sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
+          .pk_wr_meta  (wr_meta),
+          .pk_wr_last  (sch_ck_last[ge]),
+          .pk_pop      (pk_pop[ge]),
+          .pk_cnt      (pk_cnt[ge]),
+          .pk_cb       (pk_cb[ge]),
+          .pk_head     (pk_head[ge]),
+          .pk_head_data(pk_head_data[ge])
       );
     end
   endgenerate
@@ -225,8 +225,8 @@ module azd_burst_pack (
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
   // with two beats waiting at the output the buffer has two rows of the ring
   wire [POS_W-1:0] pk_buf_last = pk_emit_d ? BUF_LAST_P : BEAT2_P - 1'b1;
-  // a burst starts only within the first row of the buffer, so that a message finds at
-  // most that row and the emitted beats ahead of it
+  // a burst control word is placed only in the first row of the buffer, so that a message
+  // finds at most that row and the emitted beats ahead of it
   wire [POS_W-1:0] pk_lim = BEAT_P;
 
   // slot a; a burst may start with its first chunk, since the scheduler sends the rest in
@@ -627,19 +627,19 @@ module azd_burst_pack (
         always @* begin
           if (mx[1][gw]) begin
             cw_fields = {AZD_CW_IDLE, pa_ceopf_q[1], {AZD_CH_W{1'b0}}};
-            cw_full = pa_ceopf_q[1] != AZD_EOPF_NONE;
+            cw_full   = pa_ceopf_q[1] != AZD_EOPF_NONE;
           end else if (mc[1][gw]) begin
             cw_fields = pa_cw_q[1];
-            cw_full = 1'b1;
+            cw_full   = 1'b1;
           end else if (mx[0][gw]) begin
             cw_fields = {AZD_CW_IDLE, pa_ceopf_q[0], {AZD_CH_W{1'b0}}};
-            cw_full = pa_ceopf_q[0] != AZD_EOPF_NONE;
+            cw_full   = pa_ceopf_q[0] != AZD_EOPF_NONE;
           end else if (mc[0][gw]) begin
             cw_fields = pa_cw_q[0];
-            cw_full = 1'b1;
+            cw_full   = 1'b1;
           end else begin
             cw_fields = IDLE_CW;
-            cw_full = 1'b0;
+            cw_full   = 1'b0;
           end
         end
 
@@ -679,11 +679,11 @@ module azd_burst_pack (
     for (r = 0; r < RING_ROWS; r = r + 1) begin
       if (pk_head_row_q == r[ROW_W-1:0]) begin
         for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i] ?
-              ctrl_word(pk_ring_cw_q[r*AZD_BEAT_WORDS+i][CW_W-1-:3],
-                        pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W+:4],
-                        pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W-1:0]) :
-              pk_ring_q[r*AZD_BEAT_WORDS+i];
+          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i] ? ctrl_word(
+            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][CW_W-1-:3],
+            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W+:4],
+            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W-1:0]
+          ) : pk_ring_q[r*AZD_BEAT_WORDS+i];
           pk_out_ctrl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
           pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
         end

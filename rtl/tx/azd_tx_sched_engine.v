@@ -492,11 +492,11 @@ module azd_tx_sched_engine (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_bf_wp_q  <= {BF_PTR_W{1'b0}};
-      sch_bf_rp_q  <= {BF_PTR_W{1'b0}};
+      sch_bf_wp_q <= {BF_PTR_W{1'b0}};
+      sch_bf_rp_q <= {BF_PTR_W{1'b0}};
       sch_bf_cnt_q <= {BF_CNT_W{1'b0}};
-      sch_done_q   <= {WIN_W{1'b0}};
-      sch_part_q   <= {BW_W{1'b0}};
+      sch_done_q <= {WIN_W{1'b0}};
+      sch_part_q <= {BW_W{1'b0}};
       sch_part_slot_q <= {SLOT_W{1'b0}};
       for (i = 0; i < BF_DEPTH; i = i + 1) begin
         sch_bf_slot_q[i] <= {SLOT_W{1'b0}};
@@ -518,7 +518,8 @@ module azd_tx_sched_engine (
       sch_done_q <= sch_done_d;
       sch_part_slot_q <= sch_head_slot_d;
       if (!sch_head_v_d) sch_part_q <= {BW_W{1'b0}};
-      else if (sch_done_d < {{(WIN_W - BW_W) {1'b0}}, sch_head_w_d}) sch_part_q <= sch_done_d[BW_W-1:0];
+      else if (sch_done_d < {{(WIN_W - BW_W) {1'b0}}, sch_head_w_d})
+        sch_part_q <= sch_done_d[BW_W-1:0];
       else sch_part_q <= sch_head_w_d;
       for (i = 0; i < SLOTS; i = i + 1) begin
         sch_infl_q[i] <= sch_infl_q[i] +

@@ -77,13 +77,24 @@ directions.
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| uniform 64 to 1518-byte packets, all channels at XON | 96.0% | 92% | `make test` (top_rate_uniform) |
-| 64-byte packets, all channels | 88.7% | 85% | `make test` (top_rate_64) |
+| uniform 64 to 1518-byte packets, all channels at XON | 96.1% | 92% | `make test` (top_rate_uniform) |
+| 64-byte packets, all channels | 88.9% | 85% | `make test` (top_rate_64) |
 | 64-byte packets, one slice (reported, not judged) | 45.7% | none | `make test` (top_rate_one_slice) |
 | 1518-byte packets, six sinks stalled | 96.6% | none | `make test` (top_rate_1518) |
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 92.1% of error-free | 80% | `make test` (top_error_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
-| one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
+| one channel of 1518-byte packets alone, metaframe 256 | 55.9% | 90% | `make test` (top_single_channel) |
+| one channel of 1518-byte packets alone, transmit path only, gearbox pacing | 91.3% of the beats | 90% | `make test` (tx_sched/tx_single) |
+| one channel of 64-byte packets alone, transmit path only | 1.00 packet per cycle | 0.85 | `make test` (tx_sched/tx_single64) |
+| channel 64 alone, 1168-byte write packets, transmit path only | 14.6 data words per cycle | 9 | `make test` (tx_sched/tx_single_axi) |
+| doorbell wait at the packer, 64 channels of BurstMax bursts, BurstMax 256 | 79 words | BurstMax/8 + 48 = 80 | `make test` (tx_sched/tx_msg) |
+
+The transmit-path figures come from the `tx_sched` unit bench (queues,
+scheduler and packer with the reset BurstMax, BurstShort, BurstMin and
+QUANTUM), and count the data words in the beats leaving the packer.
+`top_single_channel` sends 200 packets, which at 90% of the link end about
+1,900 cycles into its 3,000-cycle window, so its figure is lower than the
+rate the channel reaches while it has data.
 
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound and the disparity bound. The
