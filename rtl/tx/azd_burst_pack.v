@@ -274,10 +274,8 @@ module azd_burst_pack (
   reg p2;
   reg [3:0] pe2;
   reg turn2;
-  reg [POS_W-1:0] ml2;
-  reg [POS_W-1:0] b_mpos;
   reg [ENGINES-1:0] took_b;
-  reg b_msg;
+  reg msg_wait;
   reg [3:0] b_eopf;
   reg [ENGINES-1:0] avail_b;
 
@@ -353,18 +351,16 @@ module azd_burst_pack (
     b_cont = 1'b0;
     b_start = 1'b0;
     b_pad = 1'b0;
-    b_msg = 1'b0;
     b_padw = (g1 < pk_bs_q) ? pk_bs_q - g1 : {POS_W{1'b0}};
-    b_mpos = f1 + b_padw + 1'b1;
-    msg_ok = pk_msg_v_q && !a_msg && pk_msg_xon_q && (b_mpos >= ml1);
+    // a message that slot a could not place holds back new bursts until it goes
+    msg_wait = pk_msg_v_q && pk_msg_xon_q && !a_msg;
     if (a_cont || a_start) begin
       if (open1) b_src = {1'b0, oe1};
-      else if (msg_ok) b_src = SRC_MSG;
       else if (avail_b[turn1]) b_src = {1'b0, turn1};
       else if (avail_b[!turn1]) b_src = {1'b0, !turn1};
     end
     b_meta = b_src[0] ? pk_head[1] : pk_head[0];
-    b_n = (b_src == SRC_MSG) ? 6'd1 : {1'b0, b_meta[M_WORDS_LO+:NW_W]};
+    b_n = {1'b0, b_meta[M_WORDS_LO+:NW_W]};
     room = pk_buf_last - f1;
     if (open1) begin
       b_cont = (b_src != SRC_NONE) && !took_a[oe1] && (pk_cnt[oe1] != 0) && (b_n <= room);
@@ -376,12 +372,11 @@ module azd_burst_pack (
       b_cpos = f1 + b_padw;
       b_dpos = b_cpos + 1'b1;
       if ((b_src != SRC_NONE) && (f1 < pk_lim)) begin
-        if ((len <= {1'b0, room}) && (b_cpos < pk_lim)) b_start = 1'b1;
+        if ((len <= {1'b0, room}) && (b_padw == 0) && !msg_wait) b_start = 1'b1;
         else if ((b_padw != 0) && (room != 0)) b_pad = 1'b1;
       end
     end
-    b_msg = b_start && (b_src == SRC_MSG);
-    b_eopf = b_msg ? {1'b1, 3'b000} : eop_format(b_meta[M_EOP], b_meta[M_EOPB_LO+:3]);
+    b_eopf = eop_format(b_meta[M_EOP], b_meta[M_EOPB_LO+:3]);
     took_b[0] = (b_cont || b_start) && (b_src == SRC_E0);
     took_b[1] = (b_cont || b_start) && (b_src == SRC_E1);
 
@@ -392,17 +387,15 @@ module azd_burst_pack (
     p2 = p1;
     pe2 = pe1;
     turn2 = turn1;
-    ml2 = ml1;
     if (b_cont || b_start) begin
       f2 = f1 + len[POS_W-1:0];
       g2 = b_cont ? sat_add(g1, b_n) : b_n;
-      open2 = !b_msg && !b_meta[M_LAST];
+      open2 = !b_meta[M_LAST];
       oe2 = b_src[0];
-      p2 = b_msg || b_meta[M_LAST];
+      p2 = b_meta[M_LAST];
       pe2 = b_eopf;
       if (b_start) begin
-        turn2 = b_msg ? turn1 : !b_src[0];
-        if (b_msg) ml2 = {b_mpos[POS_W-1:4] + 1'b1, 4'd0};
+        turn2 = !b_src[0];
       end
     end else if (b_pad) begin
       f2 = f1 + ((b_padw < room) ? b_padw : room);
@@ -413,27 +406,25 @@ module azd_burst_pack (
     pk_pop = took_a | took_b;
   end
 
-  assign pk_msg_take = a_msg | b_msg;
-
-  assign pk_msg_take = a_msg | b_msg;
+  assign pk_msg_take = a_msg;
 
   // a message rides on the rotator path that no engine chunk uses in its cycle
   wire a_place = a_cont | a_start;
   wire b_place = b_cont | b_start;
-  wire a_path = a_msg ? (b_place && !b_msg && !b_src[0]) : a_src[0];
-  wire b_path = b_msg ? (a_place && !a_msg && !a_src[0]) : b_src[0];
+  wire a_path = a_msg ? (b_place && !b_src[0]) : a_src[0];
+  wire b_path = b_src[0];
   wire [AZD_POS_W-1:0] a_start_bank = a_msg ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
-  wire [AZD_POS_W-1:0] b_start_bank = b_msg ? {AZD_POS_W{1'b0}} : b_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] b_start_bank = b_meta[M_START_LO+:AZD_POS_W];
   wire [AZD_POS_W-1:0] a_rot = a_start_bank - a_dpos[AZD_POS_W-1:0];
   wire [AZD_POS_W-1:0] b_rot = b_start_bank - b_dpos[AZD_POS_W-1:0];
   wire [AZD_CH_W-1:0] a_chan = a_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : a_meta[M_CHAN_LO+:AZD_CH_W];
-  wire [AZD_CH_W-1:0] b_chan = b_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : b_meta[M_CHAN_LO+:AZD_CH_W];
+  wire [AZD_CH_W-1:0] b_chan = b_meta[M_CHAN_LO+:AZD_CH_W];
   wire a_sop = a_msg || a_meta[M_SOP];
-  wire b_sop = b_msg || b_meta[M_SOP];
+  wire b_sop = b_meta[M_SOP];
   wire [3:0] a_open_eopf = ((a_padw == 0) && pk_p0) ? pk_pend_eopf_q : AZD_EOPF_NONE;
   wire [3:0] b_open_eopf = ((b_padw == 0) && p1) ? pe1 : AZD_EOPF_NONE;
   wire [TAG_W-1:0] a_tag = a_msg ? TAG_MSG : {a_src[0], ~a_src[0]};
-  wire [TAG_W-1:0] b_tag = b_msg ? TAG_MSG : {b_src[0], ~b_src[0]};
+  wire [TAG_W-1:0] b_tag = {b_src[0], ~b_src[0]};
 
   // placement registers, one set per slot and one rotation per path
   reg [1:0] pa_v_q;
@@ -486,12 +477,12 @@ module azd_burst_pack (
       pk_pend_eopf_q <= pe2;
       pk_emit_q <= pk_emit_d;
       pk_turn_q <= turn2;
-      pk_msg_lim_q <= ml2;
+      pk_msg_lim_q <= ml1;
       pk_out_cnt_q <= pk_out_cnt_d;
 
       pa_v_q <= {b_place, a_place};
       pa_hasc_q <= {b_start, a_start};
-      pa_close_q <= {b_msg | b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_close_q <= {b_meta[M_LAST], a_msg | a_meta[M_LAST]};
       pa_path_q <= {b_path, a_path};
       pa_cpos_q[0] <= a_cpos;
       pa_cpos_q[1] <= b_cpos;
@@ -508,7 +499,7 @@ module azd_burst_pack (
       for (i = 0; i < ENGINES; i = i + 1) begin
         if (b_place && (b_path == i[0])) begin
           pa_rot_q[i]  <= b_rot;
-          pa_pmsg_q[i] <= b_msg;
+          pa_pmsg_q[i] <= 1'b0;
         end else begin
           pa_rot_q[i]  <= a_rot;
           pa_pmsg_q[i] <= a_msg;
