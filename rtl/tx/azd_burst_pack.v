@@ -38,6 +38,9 @@ module azd_burst_pack (
   localparam integer POS_W = 6;
   localparam integer GAP_MAX = 63;
   localparam integer TAG_W = 2;
+  localparam integer RING_ROWS = 4;
+  localparam integer RING_WORDS = RING_ROWS * AZD_BEAT_WORDS;
+  localparam integer ROW_W = 2;
   localparam [POS_W-1:0] BEAT_P = AZD_BEAT_WORDS[POS_W-1:0];
   localparam [POS_W-1:0] BEAT2_P = 2 * BEAT_P;
   localparam [POS_W-1:0] BUF_LAST_P = BUF_LAST[POS_W-1:0];
@@ -53,7 +56,8 @@ module azd_burst_pack (
   localparam integer M_CHAN_LO = 15;
   localparam integer META_W = 22;
 
-  // segment sources and word tags
+  // segment sources; a data word is tagged with its source, a control word with 1 unless it is
+  // a plain idle word
   localparam [1:0] SRC_E0 = 2'd0;
   localparam [1:0] SRC_E1 = 2'd1;
   localparam [1:0] SRC_MSG = 2'd2;
@@ -61,7 +65,9 @@ module azd_burst_pack (
   localparam [TAG_W-1:0] TAG_NONE = 2'd0;
   localparam [TAG_W-1:0] TAG_MSG = 2'd3;
 
-  localparam [AZD_WORD_W-1:0] IDLE_WORD = {AZD_CW_IDLE, AZD_EOPF_NONE, 57'd0};
+  // placeholder fields of a control word: kind, EOP_Format, channel
+  localparam integer CW_W = 3 + 4 + AZD_CH_W;
+  localparam [CW_W-1:0] IDLE_CW = {AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -88,7 +94,6 @@ module azd_burst_pack (
   output wire pk_beat_empty;
 
   genvar ge;
-  genvar gp;
   integer i;
 
   function [AZD_WORD_W-1:0] ctrl_word;
@@ -124,14 +129,15 @@ module azd_burst_pack (
     end
   end
 
-  // chunk fifos, one per engine
+  // chunk fifos, one per engine, each giving one chunk per cycle
   wire [FIFO_CNT_W-1:0] pk_cnt[0:ENGINES-1];
+  // the count of whole bursts is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [FIFO_CNT_W-1:0] pk_cb[0:ENGINES-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [META_W-1:0] pk_head[0:ENGINES-1];
-  wire [META_W-1:0] pk_sec[0:ENGINES-1];
-  wire [AZD_BEAT_W-1:0] pk_first_data[0:ENGINES-1];
-  wire [AZD_BEAT_W-1:0] pk_sec_data[0:ENGINES-1];
-  reg [1:0] pk_pop[0:ENGINES-1];
+  wire [AZD_BEAT_W-1:0] pk_head_data[0:ENGINES-1];
+  reg [ENGINES-1:0] pk_pop;
 
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_fifo
@@ -146,19 +152,17 @@ module azd_burst_pack (
       };
 
       azd_burst_pack_fifo u_fifo (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .pk_wr        (sch_ck_valid[ge]),
-          .pk_wr_data   (sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
-          .pk_wr_meta   (wr_meta),
-          .pk_wr_last   (sch_ck_last[ge]),
-          .pk_pop       (pk_pop[ge]),
-          .pk_cnt       (pk_cnt[ge]),
-          .pk_cb        (pk_cb[ge]),
-          .pk_head      (pk_head[ge]),
-          .pk_sec       (pk_sec[ge]),
-          .pk_first_data(pk_first_data[ge]),
-          .pk_sec_data  (pk_sec_data[ge])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .pk_wr       (sch_ck_valid[ge]),
+          .pk_wr_data  (sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W]),
+          .pk_wr_meta  (wr_meta),
+          .pk_wr_last  (sch_ck_last[ge]),
+          .pk_pop      (pk_pop[ge]),
+          .pk_cnt      (pk_cnt[ge]),
+          .pk_cb       (pk_cb[ge]),
+          .pk_head     (pk_head[ge]),
+          .pk_head_data(pk_head_data[ge])
       );
     end
   endgenerate
@@ -190,7 +194,7 @@ module azd_burst_pack (
   reg [3:0] pk_pend_eopf_q;
   reg pk_emit_q;
   reg pk_turn_q;
-  reg pk_msg_blk_q;
+  reg [POS_W-1:0] pk_msg_lim_q;
   reg [1:0] pk_out_cnt_q;
 
   wire pk_adv = map_tx_adv & ~rt_pk_hold;
@@ -212,14 +216,24 @@ module azd_burst_pack (
       pk_gap_q, BEAT_P - pk_fill_q
   ) : pk_gap_q;
   wire pk_p0 = pk_pend_q && !(pk_emit_q && pk_fill_lt);
+
+  // a message goes ahead of every burst not yet started, one per beat: its word may not
+  // share a row with the last message's word, which sits below pk_msg_lim_q
+  wire [POS_W-1:0] pk_ml0 = !pk_emit_q ? pk_msg_lim_q :
+      ((pk_msg_lim_q < BEAT_P) ? {POS_W{1'b0}} : pk_msg_lim_q - BEAT_P);
   wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_adv} + {1'b0, pk_emit_q};
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
-  wire [POS_W-1:0] pk_lim = pk_emit_d ? BEAT2_P : BEAT_P;
+  // with two beats waiting at the output the buffer has two rows of the ring
+  wire [POS_W-1:0] pk_buf_last = pk_emit_d ? BUF_LAST_P : BEAT2_P - 1'b1;
+  // a burst control word is placed only in the first row of the buffer, so that a message
+  // finds at most that row and the emitted beats ahead of it
+  wire [POS_W-1:0] pk_lim = BEAT_P;
 
-  // slot a
+  // slot a; a burst may start with its first chunk, since the scheduler sends the rest in
+  // the following cycles
   wire [ENGINES-1:0] pk_avail_a;
-  assign pk_avail_a[0] = (pk_cnt[0] != 0) && (pk_cb[0] != 0);
-  assign pk_avail_a[1] = (pk_cnt[1] != 0) && (pk_cb[1] != 0);
+  assign pk_avail_a[0] = pk_cnt[0] != 0;
+  assign pk_avail_a[1] = pk_cnt[1] != 0;
 
   reg [1:0] a_src;
   reg a_cont;
@@ -237,14 +251,14 @@ module azd_burst_pack (
   reg p1;
   reg [3:0] pe1;
   reg turn1;
-  reg blk1;
+  reg [POS_W-1:0] ml1;
+  reg [POS_W-1:0] a_mpos;
   reg [ENGINES-1:0] took_a;
   reg a_msg;
   reg [3:0] a_eopf;
 
   // slot b
   reg [1:0] b_src;
-  reg b_sec;
   reg b_cont;
   reg b_start;
   reg b_pad;
@@ -260,9 +274,8 @@ module azd_burst_pack (
   reg p2;
   reg [3:0] pe2;
   reg turn2;
-  reg blk2;
   reg [ENGINES-1:0] took_b;
-  reg b_msg;
+  reg msg_wait;
   reg [3:0] b_eopf;
   reg [ENGINES-1:0] avail_b;
 
@@ -278,14 +291,15 @@ module azd_burst_pack (
     a_pad   = 1'b0;
     a_msg   = 1'b0;
     a_padw  = (pk_g0 < pk_bs_q) ? pk_bs_q - pk_g0 : {POS_W{1'b0}};
-    msg_ok  = pk_msg_v_q && pk_msg_xon_q && (!pk_msg_blk_q || !(|pk_avail_a));
+    a_mpos  = pk_f0 + a_padw + 1'b1;
+    msg_ok  = pk_msg_v_q && pk_msg_xon_q && (a_mpos >= pk_ml0);
     if (pk_open_q) a_src = {1'b0, pk_open_e_q};
     else if (msg_ok) a_src = SRC_MSG;
     else if (pk_avail_a[pk_turn_q]) a_src = {1'b0, pk_turn_q};
     else if (pk_avail_a[!pk_turn_q]) a_src = {1'b0, !pk_turn_q};
     a_meta = (a_src == SRC_E1) ? pk_head[1] : pk_head[0];
     a_n = (a_src == SRC_MSG) ? 6'd1 : {1'b0, a_meta[M_WORDS_LO+:NW_W]};
-    room = BUF_LAST_P - pk_f0;
+    room = pk_buf_last - pk_f0;
     if (pk_open_q) begin
       a_cont = (pk_cnt[pk_open_e_q] != 0) && (a_n <= room);
       len = {1'b0, a_n};
@@ -296,7 +310,7 @@ module azd_burst_pack (
       a_cpos = pk_f0 + a_padw;
       a_dpos = a_cpos + 1'b1;
       if ((a_src != SRC_NONE) && (pk_f0 < pk_lim)) begin
-        if (len <= {1'b0, room}) a_start = 1'b1;
+        if ((len <= {1'b0, room}) && (a_cpos < pk_lim)) a_start = 1'b1;
         else if ((a_padw != 0) && (room != 0)) a_pad = 1'b1;
       end
     end
@@ -312,7 +326,7 @@ module azd_burst_pack (
     p1 = pk_p0;
     pe1 = pk_pend_eopf_q;
     turn1 = pk_turn_q;
-    blk1 = pk_msg_blk_q;
+    ml1 = pk_ml0;
     if (a_cont || a_start) begin
       f1 = pk_f0 + len[POS_W-1:0];
       g1 = a_cont ? sat_add(pk_g0, a_n) : a_n;
@@ -322,7 +336,7 @@ module azd_burst_pack (
       pe1 = a_eopf;
       if (a_start) begin
         turn1 = a_msg ? pk_turn_q : !a_src[0];
-        blk1  = a_msg;
+        if (a_msg) ml1 = {a_mpos[POS_W-1:4] + 1'b1, 4'd0};
       end
     end else if (a_pad) begin
       f1 = pk_f0 + ((a_padw < room) ? a_padw : room);
@@ -331,27 +345,25 @@ module azd_burst_pack (
     end
 
     // slot b, only after a continuation or a start in slot a
-    avail_b[0] = took_a[0] ? ((pk_cnt[0] >= 2) && (pk_cb[0] >= 2)) : pk_avail_a[0];
-    avail_b[1] = took_a[1] ? ((pk_cnt[1] >= 2) && (pk_cb[1] >= 2)) : pk_avail_a[1];
+    avail_b[0] = !took_a[0] && pk_avail_a[0];
+    avail_b[1] = !took_a[1] && pk_avail_a[1];
     b_src = SRC_NONE;
     b_cont = 1'b0;
     b_start = 1'b0;
     b_pad = 1'b0;
-    b_msg = 1'b0;
     b_padw = (g1 < pk_bs_q) ? pk_bs_q - g1 : {POS_W{1'b0}};
-    msg_ok = pk_msg_v_q && !a_msg && pk_msg_xon_q && (!blk1 || !(|avail_b));
+    // a message that slot a could not place holds back new bursts until it goes
+    msg_wait = pk_msg_v_q && pk_msg_xon_q && !a_msg;
     if (a_cont || a_start) begin
       if (open1) b_src = {1'b0, oe1};
-      else if (msg_ok) b_src = SRC_MSG;
       else if (avail_b[turn1]) b_src = {1'b0, turn1};
       else if (avail_b[!turn1]) b_src = {1'b0, !turn1};
     end
-    b_sec = (b_src != SRC_MSG) && took_a[b_src[0]];
-    b_meta = b_src[0] ? (b_sec ? pk_sec[1] : pk_head[1]) : (b_sec ? pk_sec[0] : pk_head[0]);
-    b_n = (b_src == SRC_MSG) ? 6'd1 : {1'b0, b_meta[M_WORDS_LO+:NW_W]};
-    room = BUF_LAST_P - f1;
+    b_meta = b_src[0] ? pk_head[1] : pk_head[0];
+    b_n = {1'b0, b_meta[M_WORDS_LO+:NW_W]};
+    room = pk_buf_last - f1;
     if (open1) begin
-      b_cont = (b_src != SRC_NONE) && (pk_cnt[oe1] > {3'd0, b_sec}) && (b_n <= room);
+      b_cont = (b_src != SRC_NONE) && !took_a[oe1] && (pk_cnt[oe1] != 0) && (b_n <= room);
       len = {1'b0, b_n};
       b_cpos = f1;
       b_dpos = f1;
@@ -360,12 +372,11 @@ module azd_burst_pack (
       b_cpos = f1 + b_padw;
       b_dpos = b_cpos + 1'b1;
       if ((b_src != SRC_NONE) && (f1 < pk_lim)) begin
-        if (len <= {1'b0, room}) b_start = 1'b1;
+        if ((len <= {1'b0, room}) && (b_padw == 0) && !msg_wait) b_start = 1'b1;
         else if ((b_padw != 0) && (room != 0)) b_pad = 1'b1;
       end
     end
-    b_msg = b_start && (b_src == SRC_MSG);
-    b_eopf = b_msg ? {1'b1, 3'b000} : eop_format(b_meta[M_EOP], b_meta[M_EOPB_LO+:3]);
+    b_eopf = eop_format(b_meta[M_EOP], b_meta[M_EOPB_LO+:3]);
     took_b[0] = (b_cont || b_start) && (b_src == SRC_E0);
     took_b[1] = (b_cont || b_start) && (b_src == SRC_E1);
 
@@ -376,17 +387,15 @@ module azd_burst_pack (
     p2 = p1;
     pe2 = pe1;
     turn2 = turn1;
-    blk2 = blk1;
     if (b_cont || b_start) begin
       f2 = f1 + len[POS_W-1:0];
       g2 = b_cont ? sat_add(g1, b_n) : b_n;
-      open2 = !b_msg && !b_meta[M_LAST];
+      open2 = !b_meta[M_LAST];
       oe2 = b_src[0];
-      p2 = b_msg || b_meta[M_LAST];
+      p2 = b_meta[M_LAST];
       pe2 = b_eopf;
       if (b_start) begin
-        turn2 = b_msg ? turn1 : !b_src[0];
-        blk2  = b_msg;
+        turn2 = !b_src[0];
       end
     end else if (b_pad) begin
       f2 = f1 + ((b_padw < room) ? b_padw : room);
@@ -394,34 +403,43 @@ module azd_burst_pack (
       p2 = 1'b0;
     end
 
-    pk_pop[0] = {1'b0, took_a[0]} + {1'b0, took_b[0]};
-    pk_pop[1] = {1'b0, took_a[1]} + {1'b0, took_b[1]};
+    pk_pop = took_a | took_b;
   end
 
-  assign pk_msg_take = a_msg | b_msg;
+  assign pk_msg_take = a_msg;
 
-  // placement registers, one set per slot
-  reg [1:0] pa_v_q;
-  reg [1:0] pa_src_q[0:1];
-  reg [1:0] pa_sec_q;
-  reg [1:0] pa_hasc_q;
-  reg [POS_W-1:0] pa_cpos_q[0:1];
-  reg [AZD_WORD_W-1:0] pa_ctrl_q[0:1];
-  reg [POS_W-1:0] pa_dpos_q[0:1];
-  reg [POS_W-1:0] pa_n_q[0:1];
-  reg [AZD_POS_W-1:0] pa_rot_q[0:1];
-  reg [1:0] pa_close_q;
-  reg [3:0] pa_ceopf_q[0:1];
-  reg [AZD_DB_W-1:0] pa_msg_q;
-
-  wire [AZD_POS_W-1:0] a_start_bank = (a_src == SRC_MSG) ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
-  wire [AZD_POS_W-1:0] b_start_bank = (b_src == SRC_MSG) ? {AZD_POS_W{1'b0}} : b_meta[M_START_LO+:AZD_POS_W];
+  // a message rides on the rotator path that no engine chunk uses in its cycle
+  wire a_place = a_cont | a_start;
+  wire b_place = b_cont | b_start;
+  wire a_path = a_msg ? (b_place && !b_src[0]) : a_src[0];
+  wire b_path = b_src[0];
+  wire [AZD_POS_W-1:0] a_start_bank = a_msg ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] b_start_bank = b_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] a_rot = a_start_bank - a_dpos[AZD_POS_W-1:0];
+  wire [AZD_POS_W-1:0] b_rot = b_start_bank - b_dpos[AZD_POS_W-1:0];
   wire [AZD_CH_W-1:0] a_chan = a_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : a_meta[M_CHAN_LO+:AZD_CH_W];
-  wire [AZD_CH_W-1:0] b_chan = b_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : b_meta[M_CHAN_LO+:AZD_CH_W];
+  wire [AZD_CH_W-1:0] b_chan = b_meta[M_CHAN_LO+:AZD_CH_W];
   wire a_sop = a_msg || a_meta[M_SOP];
-  wire b_sop = b_msg || b_meta[M_SOP];
+  wire b_sop = b_meta[M_SOP];
   wire [3:0] a_open_eopf = ((a_padw == 0) && pk_p0) ? pk_pend_eopf_q : AZD_EOPF_NONE;
   wire [3:0] b_open_eopf = ((b_padw == 0) && p1) ? pe1 : AZD_EOPF_NONE;
+  wire [TAG_W-1:0] a_tag = a_msg ? TAG_MSG : {a_src[0], ~a_src[0]};
+  wire [TAG_W-1:0] b_tag = {b_src[0], ~b_src[0]};
+
+  // placement registers, one set per slot and one rotation per path
+  reg [1:0] pa_v_q;
+  reg [1:0] pa_hasc_q;
+  reg [1:0] pa_close_q;
+  reg [1:0] pa_path_q;
+  reg [POS_W-1:0] pa_cpos_q[0:1];
+  reg [POS_W-1:0] pa_dpos_q[0:1];
+  reg [POS_W-1:0] pa_dend_q[0:1];
+  reg [CW_W-1:0] pa_cw_q[0:1];
+  reg [3:0] pa_ceopf_q[0:1];
+  reg [TAG_W-1:0] pa_tag_q[0:1];
+  reg [AZD_POS_W-1:0] pa_rot_q[0:ENGINES-1];
+  reg [ENGINES-1:0] pa_pmsg_q;
+  reg [AZD_DB_W-1:0] pa_msg_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -433,20 +451,21 @@ module azd_burst_pack (
       pk_pend_eopf_q <= AZD_EOPF_NONE;
       pk_emit_q <= 1'b1;
       pk_turn_q <= 1'b0;
-      pk_msg_blk_q <= 1'b0;
+      pk_msg_lim_q <= {POS_W{1'b0}};
       pk_out_cnt_q <= 2'd1;
       pa_v_q <= 2'b00;
-      pa_sec_q <= 2'b00;
       pa_hasc_q <= 2'b00;
       pa_close_q <= 2'b00;
+      pa_path_q <= 2'b00;
+      pa_pmsg_q <= {ENGINES{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        pa_src_q[i]   <= SRC_NONE;
         pa_cpos_q[i]  <= {POS_W{1'b0}};
-        pa_ctrl_q[i]  <= {AZD_WORD_W{1'b0}};
         pa_dpos_q[i]  <= {POS_W{1'b0}};
-        pa_n_q[i]     <= {POS_W{1'b0}};
-        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
+        pa_dend_q[i]  <= {POS_W{1'b0}};
+        pa_cw_q[i]    <= IDLE_CW;
         pa_ceopf_q[i] <= AZD_EOPF_NONE;
+        pa_tag_q[i]   <= TAG_NONE;
+        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
       end
       pa_msg_q <= {AZD_DB_W{1'b0}};
     end else begin
@@ -458,27 +477,34 @@ module azd_burst_pack (
       pk_pend_eopf_q <= pe2;
       pk_emit_q <= pk_emit_d;
       pk_turn_q <= turn2;
-      pk_msg_blk_q <= blk2;
+      pk_msg_lim_q <= ml1;
       pk_out_cnt_q <= pk_out_cnt_d;
 
-      pa_v_q <= {b_cont | b_start, a_cont | a_start};
-      pa_src_q[0] <= a_src;
-      pa_src_q[1] <= b_src;
-      pa_sec_q <= {b_sec, 1'b0};
+      pa_v_q <= {b_place, a_place};
       pa_hasc_q <= {b_start, a_start};
+      pa_close_q <= {b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_path_q <= {b_path, a_path};
       pa_cpos_q[0] <= a_cpos;
       pa_cpos_q[1] <= b_cpos;
-      pa_ctrl_q[0] <= ctrl_word({2'b11, a_sop}, a_open_eopf, a_chan);
-      pa_ctrl_q[1] <= ctrl_word({2'b11, b_sop}, b_open_eopf, b_chan);
       pa_dpos_q[0] <= a_dpos;
       pa_dpos_q[1] <= b_dpos;
-      pa_n_q[0] <= a_n;
-      pa_n_q[1] <= b_n;
-      pa_rot_q[0] <= a_start_bank - a_dpos[AZD_POS_W-1:0];
-      pa_rot_q[1] <= b_start_bank - b_dpos[AZD_POS_W-1:0];
-      pa_close_q <= {b_msg | b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_dend_q[0] <= a_dpos + a_n;
+      pa_dend_q[1] <= b_dpos + b_n;
+      pa_cw_q[0] <= {2'b11, a_sop, a_open_eopf, a_chan};
+      pa_cw_q[1] <= {2'b11, b_sop, b_open_eopf, b_chan};
       pa_ceopf_q[0] <= a_eopf;
       pa_ceopf_q[1] <= b_eopf;
+      pa_tag_q[0] <= a_tag;
+      pa_tag_q[1] <= b_tag;
+      for (i = 0; i < ENGINES; i = i + 1) begin
+        if (b_place && (b_path == i[0])) begin
+          pa_rot_q[i]  <= b_rot;
+          pa_pmsg_q[i] <= 1'b0;
+        end else begin
+          pa_rot_q[i]  <= a_rot;
+          pa_pmsg_q[i] <= a_msg;
+        end
+      end
       if (pk_msg_take) pa_msg_q <= pk_msg_q;
     end
   end
@@ -486,80 +512,180 @@ module azd_burst_pack (
   // chunk pops reach the scheduler as credits
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pk_ck_pop <= {ENGINES * 2{1'b0}};
-    else pk_ck_pop <= {pk_pop[1], pk_pop[0]};
+    else pk_ck_pop <= {1'b0, pk_pop[1], 1'b0, pk_pop[0]};
   end
 
-  // placement: rotate each slot's chunk and merge it into the packing buffer
-  reg [AZD_WORD_W-1:0] pk_buf_q[0:BUF_WORDS-1];
-  reg [BUF_WORDS-1:0] pk_bctl_q;
-  reg [TAG_W-1:0] pk_btag_q[0:BUF_WORDS-1];
-
-  wire [AZD_BEAT_W-1:0] pa_rot_data[0:1];
+  // rotation: word j of a path is chunk word (j + rot) mod 16, in four shift stages
+  wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
-    for (gp = 0; gp < 2; gp = gp + 1) begin : g_slot
-      wire [AZD_BEAT_W-1:0] msg_beat = {{(AZD_BEAT_W - AZD_DB_W) {1'b0}}, pa_msg_q};
-      wire [AZD_BEAT_W-1:0] e0_data = pa_sec_q[gp] ? pk_sec_data[0] : pk_first_data[0];
-      wire [AZD_BEAT_W-1:0] e1_data = pa_sec_q[gp] ? pk_sec_data[1] : pk_first_data[1];
-      wire [AZD_BEAT_W-1:0] chunk = (pa_src_q[gp] == SRC_MSG) ? msg_beat : (pa_src_q[gp] == SRC_E1) ? e1_data : e0_data;
-      wire [2*AZD_BEAT_W-1:0] twice = {chunk, chunk};
-      assign pa_rot_data[gp] = twice[pa_rot_q[gp]*AZD_WORD_W+:AZD_BEAT_W];
+    for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
+      // a message enters as word 0 of a chunk that starts in bank 0
+      wire [AZD_BEAT_W-1:0] st0 = {
+        pk_head_data[ge][AZD_BEAT_W-1:AZD_WORD_W],
+        pa_pmsg_q[ge] ? pa_msg_q : pk_head_data[ge][AZD_WORD_W-1:0]
+      };
+      wire [AZD_BEAT_W-1:0] st1 = pa_rot_q[ge][0] ? {st0[AZD_WORD_W-1:0], st0[AZD_BEAT_W-1:AZD_WORD_W]} : st0;
+      wire [AZD_BEAT_W-1:0] st2 = pa_rot_q[ge][1] ?
+          {st1[2*AZD_WORD_W-1:0], st1[AZD_BEAT_W-1:2*AZD_WORD_W]} : st1;
+      wire [AZD_BEAT_W-1:0] st3 = pa_rot_q[ge][2] ?
+          {st2[4*AZD_WORD_W-1:0], st2[AZD_BEAT_W-1:4*AZD_WORD_W]} : st2;
+      wire [AZD_BEAT_W-1:0] st4 = pa_rot_q[ge][3] ?
+          {st3[8*AZD_WORD_W-1:0], st3[AZD_BEAT_W-1:8*AZD_WORD_W]} : st3;
+      assign pk_path_data[ge] = st4;
     end
   endgenerate
 
-  reg [AZD_WORD_W-1:0] pw[0:BUF_WORDS-1];
-  reg [BUF_WORDS-1:0] pc;
-  reg [TAG_W-1:0] pt[0:BUF_WORDS-1];
+  // word enables of each slot over the 48 buffer positions
+  reg [BUF_WORDS-1:0] pk_m_data[0:1];
+  reg [BUF_WORDS-1:0] pk_m_ctrl[0:1];
+  reg [BUF_WORDS-1:0] pk_m_close[0:1];
   integer s;
-  reg [POS_W-1:0] pos;
-  reg [POS_W:0] dend;
-
   always @* begin
-    for (i = 0; i < BUF_WORDS; i = i + 1) begin
-      pw[i] = pk_buf_q[i];
-      pc[i] = pk_bctl_q[i];
-      pt[i] = pk_btag_q[i];
-    end
     for (s = 0; s < 2; s = s + 1) begin
-      dend = {1'b0, pa_dpos_q[s]} + {1'b0, pa_n_q[s]};
       for (i = 0; i < BUF_WORDS; i = i + 1) begin
-        pos = i[POS_W-1:0];
-        if (pa_v_q[s] && (pos >= pa_dpos_q[s]) && ({1'b0, pos} < dend)) begin
-          pw[i] = pa_rot_data[s][(i%AZD_BEAT_WORDS)*AZD_WORD_W+:AZD_WORD_W];
-          pc[i] = 1'b0;
-          pt[i] = (pa_src_q[s] == SRC_MSG) ? TAG_MSG : {pa_src_q[s][0], ~pa_src_q[s][0]};
+        pk_m_data[s][i] = pa_v_q[s] && (i[POS_W-1:0] >= pa_dpos_q[s]) && (i[POS_W-1:0] < pa_dend_q[s]);
+        pk_m_ctrl[s][i] = pa_v_q[s] && pa_hasc_q[s] && (i[POS_W-1:0] == pa_cpos_q[s]);
+        pk_m_close[s][i] = pa_v_q[s] && pa_close_q[s] && (i[POS_W-1:0] == pa_dend_q[s]);
+      end
+    end
+  end
+
+  // ring of four beat rows: the head row is the output, emitted rows follow it, and the
+  // packing buffer is the rest from the base row
+  reg [ROW_W-1:0] pk_head_row_q;
+  reg [ROW_W-1:0] pk_base_row_q;
+  // data words are stored whole, control words as their placeholder fields
+  reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
+  reg [RING_WORDS-1:0] pk_ring_ctl_q;
+  reg [CW_W-1:0] pk_ring_cw_q[0:RING_WORDS-1];
+  reg [TAG_W-1:0] pk_ring_tag_q[0:RING_WORDS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pk_head_row_q <= {ROW_W{1'b0}};
+      pk_base_row_q <= {{(ROW_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      if (pk_adv) pk_head_row_q <= pk_head_row_q + 1'b1;
+      if (pk_emit_q) pk_base_row_q <= pk_base_row_q + 1'b1;
+    end
+  end
+
+  genvar gr;
+  genvar gw;
+  generate
+    for (gr = 0; gr < RING_ROWS; gr = gr + 1) begin : g_row
+      // buffer row of this ring row, three when it holds an emitted beat
+      wire [ROW_W-1:0] rel = gr[ROW_W-1:0] - pk_base_row_q;
+      wire consume = pk_adv && (pk_head_row_q == gr[ROW_W-1:0]);
+      reg [AZD_BEAT_WORDS-1:0] md[0:1];
+      reg [AZD_BEAT_WORDS-1:0] mc[0:1];
+      reg [AZD_BEAT_WORDS-1:0] mx[0:1];
+      integer k;
+      always @* begin
+        for (k = 0; k < 2; k = k + 1) begin
+          case (rel)
+            0: begin
+              md[k] = pk_m_data[k][0+:AZD_BEAT_WORDS];
+              mc[k] = pk_m_ctrl[k][0+:AZD_BEAT_WORDS];
+              mx[k] = pk_m_close[k][0+:AZD_BEAT_WORDS];
+            end
+            1: begin
+              md[k] = pk_m_data[k][AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mc[k] = pk_m_ctrl[k][AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mx[k] = pk_m_close[k][AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+            end
+            2: begin
+              md[k] = pk_m_data[k][2*AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mc[k] = pk_m_ctrl[k][2*AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+              mx[k] = pk_m_close[k][2*AZD_BEAT_WORDS+:AZD_BEAT_WORDS];
+            end
+            default: begin
+              md[k] = {AZD_BEAT_WORDS{1'b0}};
+              mc[k] = {AZD_BEAT_WORDS{1'b0}};
+              mx[k] = {AZD_BEAT_WORDS{1'b0}};
+            end
+          endcase
         end
-        if (pa_v_q[s] && pa_hasc_q[s] && (pos == pa_cpos_q[s])) begin
-          pw[i] = pa_ctrl_q[s];
-          pc[i] = 1'b1;
-          pt[i] = TAG_NONE;
+      end
+
+      for (gw = 0; gw < AZD_BEAT_WORDS; gw = gw + 1) begin : g_word
+        localparam integer W = gr * AZD_BEAT_WORDS + gw;
+        wire d0 = (md[0][gw] && !pa_path_q[0]) || (md[1][gw] && !pa_path_q[1]);
+        wire d1 = (md[0][gw] && pa_path_q[0]) || (md[1][gw] && pa_path_q[1]);
+        wire cw = mx[1][gw] || mc[1][gw] || mx[0][gw] || mc[0][gw] || consume;
+        reg [CW_W-1:0] cw_fields;
+        reg cw_full;
+        always @* begin
+          if (mx[1][gw]) begin
+            cw_fields = {AZD_CW_IDLE, pa_ceopf_q[1], {AZD_CH_W{1'b0}}};
+            cw_full   = pa_ceopf_q[1] != AZD_EOPF_NONE;
+          end else if (mc[1][gw]) begin
+            cw_fields = pa_cw_q[1];
+            cw_full   = 1'b1;
+          end else if (mx[0][gw]) begin
+            cw_fields = {AZD_CW_IDLE, pa_ceopf_q[0], {AZD_CH_W{1'b0}}};
+            cw_full   = pa_ceopf_q[0] != AZD_EOPF_NONE;
+          end else if (mc[0][gw]) begin
+            cw_fields = pa_cw_q[0];
+            cw_full   = 1'b1;
+          end else begin
+            cw_fields = IDLE_CW;
+            cw_full   = 1'b0;
+          end
         end
-        if (pa_v_q[s] && pa_close_q[s] && ({1'b0, pos} == dend)) begin
-          pw[i] = {AZD_CW_IDLE, pa_ceopf_q[s], 57'd0};
-          pc[i] = 1'b1;
-          pt[i] = TAG_NONE;
+
+        always @(posedge clk) begin
+          if (d0 || d1)
+            pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
+                pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
+        end
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            pk_ring_ctl_q[W] <= 1'b1;
+            pk_ring_cw_q[W]  <= IDLE_CW;
+            pk_ring_tag_q[W] <= TAG_NONE;
+          end else if (d0 || d1) begin
+            pk_ring_ctl_q[W] <= 1'b0;
+            pk_ring_tag_q[W] <= md[1][gw] ? pa_tag_q[1] : pa_tag_q[0];
+          end else if (cw) begin
+            pk_ring_ctl_q[W] <= 1'b1;
+            pk_ring_cw_q[W]  <= cw_fields;
+            pk_ring_tag_q[W] <= {1'b0, cw_full};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // the head row is the packer output
+  reg [AZD_BEAT_W-1:0] pk_out_data;
+  reg [AZD_BEAT_WORDS-1:0] pk_out_ctrl;
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag;
+  integer r;
+  always @* begin
+    pk_out_data = {AZD_BEAT_W{1'b0}};
+    pk_out_ctrl = {AZD_BEAT_WORDS{1'b0}};
+    pk_out_tag  = {AZD_BEAT_WORDS * TAG_W{1'b0}};
+    for (r = 0; r < RING_ROWS; r = r + 1) begin
+      if (pk_head_row_q == r[ROW_W-1:0]) begin
+        for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i] ? ctrl_word(
+            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][CW_W-1-:3],
+            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W+:4],
+            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W-1:0]
+          ) : pk_ring_q[r*AZD_BEAT_WORDS+i];
+          pk_out_ctrl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
+          pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
         end
       end
     end
   end
 
-  // emission into the output queue
-  reg [AZD_BEAT_W-1:0] pk_new_data;
-  reg [AZD_BEAT_WORDS-1:0] pk_new_ctrl;
-  reg pk_new_empty;
-  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_new_tag;
-  always @* begin
-    pk_new_empty = 1'b1;
-    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      pk_new_data[i*AZD_WORD_W+:AZD_WORD_W] = pw[i];
-      pk_new_ctrl[i] = pc[i];
-      pk_new_tag[i*TAG_W+:TAG_W] = pt[i];
-      if (!pc[i] || (pw[i] != IDLE_WORD)) pk_new_empty = 1'b0;
-    end
-  end
-
-  // words of one engine in a beat, summed as a tree
+  // words of one source in a beat, summed as a tree
   function [NW_W-1:0] tag_count;
     input [AZD_BEAT_WORDS*TAG_W-1:0] tags;
+    input [AZD_BEAT_WORDS-1:0] ctrl;
     input [TAG_W-1:0] tag;
     reg [AZD_BEAT_WORDS*NW_W-1:0] sum;
     integer lvl;
@@ -567,7 +693,7 @@ module azd_burst_pack (
     integer n;
     begin
       for (k = 0; k < AZD_BEAT_WORDS; k = k + 1)
-      sum[k*NW_W+:NW_W] = {{(NW_W - 1) {1'b0}}, tags[k*TAG_W+:TAG_W] == tag};
+      sum[k*NW_W+:NW_W] = {{(NW_W - 1) {1'b0}}, !ctrl[k] && (tags[k*TAG_W+:TAG_W] == tag)};
       n = AZD_BEAT_WORDS;
       for (lvl = 0; lvl < 4; lvl = lvl + 1) begin
         n = n >> 1;
@@ -579,78 +705,24 @@ module azd_burst_pack (
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < BUF_WORDS; i = i + 1) begin
-        pk_buf_q[i]  <= IDLE_WORD;
-        pk_btag_q[i] <= TAG_NONE;
-      end
-      pk_bctl_q <= {BUF_WORDS{1'b1}};
-    end else begin
-      for (i = 0; i < BUF_WORDS; i = i + 1) begin
-        if (!pk_emit_q) begin
-          pk_buf_q[i]  <= pw[i];
-          pk_btag_q[i] <= pt[i];
-          pk_bctl_q[i] <= pc[i];
-        end else if (i < BUF_WORDS - AZD_BEAT_WORDS) begin
-          pk_buf_q[i]  <= pw[i+AZD_BEAT_WORDS];
-          pk_btag_q[i] <= pt[i+AZD_BEAT_WORDS];
-          pk_bctl_q[i] <= pc[i+AZD_BEAT_WORDS];
-        end else begin
-          pk_buf_q[i]  <= IDLE_WORD;
-          pk_btag_q[i] <= TAG_NONE;
-          pk_bctl_q[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // two-entry output queue; the head is the packer output and never runs dry
-  reg [AZD_BEAT_W-1:0] pk_o_data_q[0:1];
-  reg [AZD_BEAT_WORDS-1:0] pk_o_ctrl_q[0:1];
-  reg [1:0] pk_o_empty_q;
-  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_o_tag_q[0:1];
-
-  wire pk_o_to0 = (pk_out_cnt_q == 2'd1) ? pk_adv : 1'b0;
-  wire pk_o_to1 = (pk_out_cnt_q == 2'd1) ? !pk_adv : pk_adv;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        pk_o_data_q[i] <= {AZD_BEAT_WORDS{IDLE_WORD}};
-        pk_o_ctrl_q[i] <= {AZD_BEAT_WORDS{1'b1}};
-        pk_o_tag_q[i]  <= {AZD_BEAT_WORDS * TAG_W{1'b0}};
-      end
-      pk_o_empty_q  <= 2'b11;
-      pk_done_words <= {ENGINES * NW_W{1'b0}};
-    end else begin
-      if (pk_adv && (pk_out_cnt_q == 2'd2)) begin
-        pk_o_data_q[0]  <= pk_o_data_q[1];
-        pk_o_ctrl_q[0]  <= pk_o_ctrl_q[1];
-        pk_o_empty_q[0] <= pk_o_empty_q[1];
-        pk_o_tag_q[0]   <= pk_o_tag_q[1];
-      end
-      if (pk_emit_q && pk_o_to0) begin
-        pk_o_data_q[0]  <= pk_new_data;
-        pk_o_ctrl_q[0]  <= pk_new_ctrl;
-        pk_o_empty_q[0] <= pk_new_empty;
-        pk_o_tag_q[0]   <= pk_new_tag;
-      end
-      if (pk_emit_q && pk_o_to1) begin
-        pk_o_data_q[1]  <= pk_new_data;
-        pk_o_ctrl_q[1]  <= pk_new_ctrl;
-        pk_o_empty_q[1] <= pk_new_empty;
-        pk_o_tag_q[1]   <= pk_new_tag;
-      end
+    if (!rst_n) pk_done_words <= {ENGINES * NW_W{1'b0}};
+    else
       pk_done_words <= pk_adv ? {tag_count(
-          pk_o_tag_q[0], 2'd2
+          pk_out_tag, pk_out_ctrl, 2'd2
       ), tag_count(
-          pk_o_tag_q[0], 2'd1
+          pk_out_tag, pk_out_ctrl, 2'd1
       )} : {ENGINES * NW_W{1'b0}};
-    end
   end
 
-  assign pk_beat_data  = pk_o_data_q[0];
-  assign pk_beat_ctrl  = pk_o_ctrl_q[0];
-  assign pk_beat_empty = pk_o_empty_q[0];
+  reg pk_out_empty;
+  always @* begin
+    pk_out_empty = 1'b1;
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
+    if (!pk_out_ctrl[i] || (pk_out_tag[i*TAG_W+:TAG_W] != TAG_NONE)) pk_out_empty = 1'b0;
+  end
+
+  assign pk_beat_data  = pk_out_data;
+  assign pk_beat_ctrl  = pk_out_ctrl;
+  assign pk_beat_empty = pk_out_empty;
 
 endmodule

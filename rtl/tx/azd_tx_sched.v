@@ -9,9 +9,13 @@ module azd_tx_sched (
     txq0_rec_bytes,
     txq0_rec_end,
     txq0_rec_sop,
+    txq0_rec2_bytes,
+    txq0_rec2_end,
     txq1_rec_bytes,
     txq1_rec_end,
     txq1_rec_sop,
+    txq1_rec2_bytes,
+    txq1_rec2_end,
     sch0_take_valid,
     sch0_take_chan,
     sch0_take_bytes,
@@ -80,7 +84,11 @@ module azd_tx_sched (
   localparam integer BMAX_DEF_B = AZD_BURST_MAX_DEFAULT * 8;
   localparam integer BMM_DEF_B = (AZD_BURST_MAX_DEFAULT - AZD_BURST_MIN_DEFAULT) * 8;
   localparam integer BPM_DEF_B = (AZD_BURST_MAX_DEFAULT + AZD_BURST_MIN_DEFAULT) * 8;
-  localparam integer WIN_DEF = 2 * AZD_BURST_MAX_DEFAULT;
+  // data words of a channel between the XOFF gate and the packer output, the budget H of the
+  // flow-control headroom in words
+  localparam integer HOLD_BEATS = 8;
+  localparam integer WIN_WORDS = HOLD_BEATS * AZD_BEAT_WORDS;
+  localparam [WIN_W-1:0] WIN_LIMIT = WIN_WORDS[WIN_W-1:0];
   localparam [SLOT_W-1:0] PROTO_S = PROTO_SLOT[SLOT_W-1:0];
 
   input wire clk;
@@ -96,9 +104,13 @@ module azd_tx_sched (
   input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec_bytes;
   input wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_end;
   input wire [AZD_SLICE_CHANNELS-1:0] txq0_rec_sop;
+  input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq0_rec2_bytes;
+  input wire [AZD_SLICE_CHANNELS-1:0] txq0_rec2_end;
   input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec_bytes;
   input wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_end;
   input wire [AZD_SLICE_CHANNELS-1:0] txq1_rec_sop;
+  input wire [AZD_SLICE_CHANNELS*REC_W-1:0] txq1_rec2_bytes;
+  input wire [AZD_SLICE_CHANNELS-1:0] txq1_rec2_end;
   output wire sch0_take_valid;
   output wire [AZD_TDEST_W-1:0] sch0_take_chan;
   output wire [REC_W-1:0] sch0_take_bytes;
@@ -155,7 +167,6 @@ module azd_tx_sched (
   reg [REC_W-1:0] sch_bmm_b_q;
   reg [REC_W-1:0] sch_bpm_b_q;
   reg sch_min_en_q;
-  reg [WIN_W-1:0] sch_win_q;
   reg [RR_CHANNELS*Q_W-1:0] sch_quantum_q;
   reg [AZD_CHANNELS-1:0] sch_xon_q;
 
@@ -168,7 +179,6 @@ module azd_tx_sched (
       sch_bmm_b_q <= BMM_DEF_B[REC_W-1:0];
       sch_bpm_b_q <= BPM_DEF_B[REC_W-1:0];
       sch_min_en_q <= 1'b0;
-      sch_win_q <= WIN_DEF[WIN_W-1:0];
       sch_quantum_q <= {RR_CHANNELS * Q_W{1'b0}};
       sch_xon_q <= {AZD_CHANNELS{1'b0}};
     end else begin
@@ -176,7 +186,6 @@ module azd_tx_sched (
       sch_bmm_b_q <= sch_bmax_b - sch_bmin_b;
       sch_bpm_b_q <= sch_bmax_b + sch_bmin_b;
       sch_min_en_q <= reg_burst_min_en;
-      sch_win_q <= {1'b0, reg_burst_max, 1'b0};
       sch_quantum_q <= reg_quantum[RR_CHANNELS*Q_W-1:0];
       sch_xon_q <= fc_xon;
     end
@@ -193,6 +202,14 @@ module azd_tx_sched (
   assign sch_rec_bytes[1] = {axc_rec_bytes, txq1_rec_bytes};
   assign sch_rec_end[1]   = {axc_rec_end, txq1_rec_end};
   assign sch_rec_sop[1]   = {axc_rec_sop, txq1_rec_sop};
+
+  // the record after the head; the protocol queues show their head only
+  wire [SLOTS*REC_W-1:0] sch_rec2_bytes[0:ENGINES-1];
+  wire [SLOTS-1:0] sch_rec2_end[0:ENGINES-1];
+  assign sch_rec2_bytes[0] = {{REC_W{1'b0}}, txq0_rec2_bytes};
+  assign sch_rec2_end[0]   = {1'b0, txq0_rec2_end};
+  assign sch_rec2_bytes[1] = {{REC_W{1'b0}}, txq1_rec2_bytes};
+  assign sch_rec2_end[1]   = {1'b0, txq1_rec2_end};
 
   wire [ENGINES-1:0] sch_take_valid;
   wire [SLOT_W-1:0] sch_take_slot[0:ENGINES-1];
@@ -229,12 +246,14 @@ module azd_tx_sched (
           .cfg_bmm_b     (sch_bmm_b_q),
           .cfg_bpm_b     (sch_bpm_b_q),
           .cfg_min_en    (sch_min_en_q),
-          .cfg_win       (sch_win_q),
+          .cfg_win       (WIN_LIMIT),
           .sch_quantum   (quantum),
           .sch_xon       (xon),
           .sch_rec_bytes (sch_rec_bytes[ge]),
           .sch_rec_end   (sch_rec_end[ge]),
           .sch_rec_sop   (sch_rec_sop[ge]),
+          .sch_rec2_bytes(sch_rec2_bytes[ge]),
+          .sch_rec2_end  (sch_rec2_end[ge]),
           .sch_take_valid(sch_take_valid[ge]),
           .sch_take_slot (sch_take_slot[ge]),
           .sch_take_bytes(sch_take_bytes[ge]),

@@ -11,6 +11,8 @@ module azd_tx_sched_engine (
     sch_rec_bytes,
     sch_rec_end,
     sch_rec_sop,
+    sch_rec2_bytes,
+    sch_rec2_end,
     sch_take_valid,
     sch_take_slot,
     sch_take_bytes,
@@ -55,6 +57,8 @@ module azd_tx_sched_engine (
   localparam [DEF_W-1:0] DEF_MAX = {DEF_W{1'b1}};
   localparam [BW_W-1:0] BEAT_BW = AZD_BEAT_WORDS[BW_W-1:0];
   localparam [NW_W-1:0] BEAT_NW = AZD_BEAT_WORDS[NW_W-1:0];
+  localparam integer MULTI_BYTES = 8 * AZD_BEAT_WORDS;
+  localparam [REC_W-1:0] MULTI_B = MULTI_BYTES[REC_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +72,8 @@ module azd_tx_sched_engine (
   input wire [SLOTS*REC_W-1:0] sch_rec_bytes;
   input wire [SLOTS-1:0] sch_rec_end;
   input wire [SLOTS-1:0] sch_rec_sop;
+  input wire [SLOTS*REC_W-1:0] sch_rec2_bytes;
+  input wire [SLOTS-1:0] sch_rec2_end;
   output wire sch_take_valid;
   output wire [SLOT_W-1:0] sch_take_slot;
   output wire [REC_W-1:0] sch_take_bytes;
@@ -95,6 +101,11 @@ module azd_tx_sched_engine (
   // the previous cycle is held out because its record does not show that take yet.
   reg [SLOTS-1:0] sch_sizable_q;
   reg [SLOTS-1:0] sch_last_q;
+  reg [SLOTS-1:0] sch_multi_q;
+  reg [SLOTS-1:0] sch_sizable2_q;
+  reg [SLOTS-1:0] sch_last2_q;
+  reg [SLOTS-1:0] sch_multi2_q;
+  reg [REC_W-1:0] sch_size2_q[0:SLOTS-1];
   reg [REC_W-1:0] sch_size_q[0:SLOTS-1];
   wire [SLOTS-1:0] sch_elig = sch_sizable_q & sch_xon;
 
@@ -106,13 +117,31 @@ module azd_tx_sched_engine (
       wire mid = cfg_min_en && re && (rb > cfg_bmax_b) && !big;
       wire rest = re && (rb != {REC_W{1'b0}}) && (rb <= cfg_bmax_b) && !big;
       wire [REC_W-1:0] size = big ? cfg_bmax_b : (mid ? cfg_bmm_b : rb);
+
+      // the same for the next packet, used right after a take that finished the head packet
+      wire [REC_W-1:0] rb2 = sch_rec2_bytes[gs*REC_W+:REC_W];
+      wire re2 = sch_rec2_end[gs];
+      wire big2 = cfg_min_en ? (rb2 >= cfg_bpm_b) : (rb2 >= cfg_bmax_b);
+      wire mid2 = cfg_min_en && re2 && (rb2 > cfg_bmax_b) && !big2;
+      wire rest2 = re2 && (rb2 != {REC_W{1'b0}}) && (rb2 <= cfg_bmax_b) && !big2;
+      wire [REC_W-1:0] size2 = big2 ? cfg_bmax_b : (mid2 ? cfg_bmm_b : rb2);
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           sch_size_q[gs] <= {REC_W{1'b0}};
           sch_sizable_q[gs] <= 1'b0;
           sch_last_q[gs] <= 1'b0;
+          sch_multi_q[gs] <= 1'b0;
+          sch_size2_q[gs] <= {REC_W{1'b0}};
+          sch_sizable2_q[gs] <= 1'b0;
+          sch_last2_q[gs] <= 1'b0;
+          sch_multi2_q[gs] <= 1'b0;
         end else begin
+          sch_size2_q[gs] <= size2;
+          sch_sizable2_q[gs] <= big2 | mid2 | rest2;
+          sch_last2_q[gs] <= re2 && (rb2 == size2);
+          sch_multi2_q[gs] <= size2 > MULTI_B;
           sch_size_q[gs] <= size;
+          sch_multi_q[gs] <= size > MULTI_B;
           sch_sizable_q[gs] <= big | mid | rest;
           sch_last_q[gs] <= re && (rb == size);
         end
@@ -215,49 +244,82 @@ module azd_tx_sched_engine (
   wire sch_no_cand = ~sch_cand_v_q;
 
   // current and next slot views
-  wire [REC_W-1:0] sch_cur_size = sch_size_q[sch_cur_q];
+  // a slot taken in the previous cycle shows a stale head record; when that take finished
+  // the packet, the sizing of the next record stands for it
+  reg sch_held_last_q;
+  wire sch_cur_held = sch_act_q && sch_held_v_q && (sch_held_slot_q == sch_cur_q);
+  wire sch_cur_next = sch_cur_held && sch_held_last_q && sch_sizable2_q[sch_cur_q];
+  wire sch_cur_wait = sch_cur_held && !sch_cur_next;
+  wire [REC_W-1:0] sch_cur_size = sch_cur_next ? sch_size2_q[sch_cur_q] : sch_size_q[sch_cur_q];
   wire [REC_W-1:0] sch_nxt_size = sch_size_q[sch_cand_q];
-  wire sch_cur_last = sch_last_q[sch_cur_q];
+  wire sch_cur_last = sch_cur_next ? sch_last2_q[sch_cur_q] : sch_last_q[sch_cur_q];
+  wire sch_cur_elig = sch_cur_next ? sch_xon[sch_cur_q] : sch_elig[sch_cur_q];
   wire sch_nxt_last = sch_last_q[sch_cand_q];
   wire [BW_W-1:0] sch_cur_w = sch_cur_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_cur_size[2:0]};
   wire [BW_W-1:0] sch_nxt_w = sch_nxt_size[BW_W+2:3] + {{(BW_W - 1) {1'b0}}, |sch_nxt_size[2:0]};
 
-  wire sch_cur_held = sch_act_q && sch_held_v_q && (sch_held_slot_q == sch_cur_q);
   wire sch_nxt_held = sch_held_v_q && (sch_held_slot_q == sch_cand_q);
-  wire sch_cur_ok = sch_act_q && !sch_cur_held && sch_elig[sch_cur_q] &&
+  wire sch_cur_ok = sch_act_q && !sch_cur_wait && sch_cur_elig &&
       (sch_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_cur_size});
   wire sch_nxt_ok = sch_cand_ok && !sch_nxt_held && sch_elig[sch_cand_q] &&
       (sch_cand_def_q >= {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size});
 
+  // a burst starts only with credits for all its chunks, so that its continuation is never
+  // held and the packer may place it before the rest has arrived
   wire sch_cred_ok = sch_cred_q != {CRED_W{1'b0}};
+  wire sch_cred2_ok = sch_cred_q >= 2;
+  wire sch_cur_multi = sch_cur_next ? sch_multi2_q[sch_cur_q] : sch_multi_q[sch_cur_q];
+  wire sch_cur_cred = sch_cur_multi ? sch_cred2_ok : sch_cred_ok;
+  wire sch_nxt_cred = sch_multi_q[sch_cand_q] ? sch_cred2_ok : sch_cred_ok;
 
   // words of each slot between issue and the packer output stay within cfg_win, which
   // bounds what a channel sends after XOFF; the engine as a whole keeps about the
   // pipeline's worth in flight, so that bursts do not queue in front of the packer
+  // the words of the head burst that already left are taken off its slot, sch_part_q
   reg [BF_CNT_W-1:0] sch_bf_cnt_q;
   reg [WIN_W-1:0] sch_eng_infl_q;
+  reg [BW_W-1:0] sch_part_q;
+  reg [SLOT_W-1:0] sch_part_slot_q;
+  wire [WIN_W:0] sch_part_w = {{(WIN_W + 1 - BW_W) {1'b0}}, sch_part_q};
+  wire [WIN_W:0] sch_eng_lim = ENG_WIN[WIN_W:0] + sch_part_w;
+  wire [WIN_W:0] sch_cur_lim = {1'b0, cfg_win} + ((sch_part_slot_q == sch_cur_q) ? sch_part_w : {(WIN_W + 1) {1'b0}});
+  wire [WIN_W:0] sch_nxt_lim = {1'b0, cfg_win} + ((sch_part_slot_q == sch_cand_q) ? sch_part_w : {(WIN_W + 1) {1'b0}});
   wire sch_bf_room = sch_bf_cnt_q != BF_DEPTH[BF_CNT_W-1:0];
-  wire sch_eng_room_cur = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <=
-      ENG_WIN[WIN_W:0];
-  wire sch_eng_room_nxt = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <=
-      ENG_WIN[WIN_W:0];
-  wire sch_cur_win = ({1'b0, sch_infl_q[sch_cur_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= {1'b0, cfg_win};
+  wire sch_eng_room_cur = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= sch_eng_lim;
+  wire sch_eng_room_nxt = ({1'b0, sch_eng_infl_q} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= sch_eng_lim;
+  wire sch_cur_win = ({1'b0, sch_infl_q[sch_cur_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_cur_w}) <= sch_cur_lim;
   wire sch_cur_room = sch_bf_room && sch_eng_room_cur && sch_cur_win;
   wire sch_nxt_room = sch_bf_room && sch_eng_room_nxt &&
-      (({1'b0, sch_infl_q[sch_cand_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= {1'b0, cfg_win});
+      (({1'b0, sch_infl_q[sch_cand_q]} + {{(WIN_W + 1 - BW_W) {1'b0}}, sch_nxt_w}) <= sch_nxt_lim);
 
   wire sch_in_cont = sch_cont_q != {BW_W{1'b0}};
+
+  // a slot alone in its round opens the next round itself, so a lone channel is served back
+  // to back: its visit takes the next quantum once the deficit runs low instead of ending
+  // and waiting for the round to wrap
+  reg [Q_W-1:0] sch_qcur_q;
+  wire sch_peer_ok = (sch_round + 1'b1 == sch_peer_round) | (sch_round == sch_peer_round);
+  wire sch_alone = sch_act_q & ~sch_cand_v_q & ~sch_wb_q & sch_peer_ok & sch_elig[sch_cur_q];
+  wire [DEF_W:0] sch_def_sum = {1'b0, sch_def_q} + {{(DEF_W + 1 - Q_W) {1'b0}}, sch_qcur_q};
+  wire [DEF_W-1:0] sch_def_plus = sch_def_sum[DEF_W] ? DEF_MAX : sch_def_sum[DEF_W-1:0];
+  wire [DEF_W-1:0] sch_bmax_def = {{(DEF_W - REC_W) {1'b0}}, cfg_bmax_b};
+  wire [DEF_W-1:0] sch_bmax2_def = {{(DEF_W - REC_W - 1) {1'b0}}, cfg_bmax_b, 1'b0};
+  wire sch_sw_cont = sch_alone & sch_in_cont & (sch_cont_slot_q == sch_cur_q) & (sch_def_q < sch_bmax_def);
+  wire sch_sw_short = sch_alone & ~sch_in_cont & ~sch_cur_ok & ~sch_cur_wait;
+
   // a channel held by its own window yields to the next candidate and keeps its deficit
-  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_held;
+  wire sch_cur_done = sch_act_q & ~sch_cur_ok & ~sch_in_cont & ~sch_cur_wait & ~sch_sw_short;
   wire sch_cur_yield = sch_act_q & sch_cur_ok & ~sch_in_cont & ~sch_cur_win;
   wire sch_go_cont = sch_in_cont & sch_cred_ok;
-  wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cred_ok & sch_cur_room;
-  wire sch_nxt_go = sch_nxt_ok & sch_cred_ok & sch_nxt_room;
+  wire sch_go_cur = ~sch_in_cont & sch_cur_ok & sch_cur_cred & sch_cur_room;
+  wire sch_sw_take = sch_alone & sch_go_cur & (sch_def_q < sch_bmax2_def);
+  wire sch_self_wrap = sch_sw_cont | sch_sw_short | sch_sw_take;
+  wire sch_nxt_go = sch_nxt_ok & sch_nxt_cred & sch_nxt_room;
   wire sch_switch = ~sch_in_cont & sch_cand_ok & (sch_cur_done | ~sch_act_q | (sch_cur_yield & sch_nxt_go));
   wire sch_go_nxt = sch_switch & sch_nxt_go;
   // while the current slot is held after its own burst, the candidate fills the cycle
   // from its own deficit and the visit stays where it is
-  wire sch_go_fill = ~sch_in_cont & sch_cur_held & sch_nxt_go;
+  wire sch_go_fill = ~sch_in_cont & sch_cur_wait & sch_nxt_go;
   wire sch_use_nxt = sch_go_nxt | sch_go_fill;
   wire sch_go_new = sch_go_cur | sch_use_nxt;
   wire [DEF_W-1:0] sch_fill_def = sch_cand_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_nxt_size};
@@ -272,7 +334,7 @@ module azd_tx_sched_engine (
   // a wrap waits one cycle after a deficit write-back so that the next visit sees it
   wire sch_round_end = ~sch_act_q & sch_no_cand & ~sch_in_cont & ~sch_wb_q;
   // an engine may run at most one round ahead of its peer
-  wire sch_wrap = sch_round_end & ((sch_round + 1'b1 == sch_peer_round) | (sch_round == sch_peer_round));
+  wire sch_wrap = sch_round_end & sch_peer_ok;
 
   // requests to the queue
   assign sch_take_valid = sch_go_new;
@@ -302,6 +364,7 @@ module azd_tx_sched_engine (
     if (!rst_n) begin
       sch_cur_q <= {SLOT_W{1'b0}};
       sch_act_q <= 1'b0;
+      sch_qcur_q <= {Q_W{1'b0}};
       sch_def_q <= {DEF_W{1'b0}};
       sch_cont_q <= {BW_W{1'b0}};
       sch_cont_slot_q <= {SLOT_W{1'b0}};
@@ -317,6 +380,7 @@ module azd_tx_sched_engine (
       sch_fin_q <= {SLOTS{1'b0}};
       sch_got_q <= {SLOTS{1'b0}};
       sch_held_v_q <= 1'b0;
+      sch_held_last_q <= 1'b0;
       sch_held_slot_q <= {SLOT_W{1'b0}};
       sch_fill_v_q <= 2'b00;
       sch_fill_slot_q[0] <= {SLOT_W{1'b0}};
@@ -325,6 +389,7 @@ module azd_tx_sched_engine (
     end else begin
       // hold-out of the slot just taken
       sch_held_v_q <= sch_go_new;
+      sch_held_last_q <= sch_new_last;
       sch_held_slot_q <= sch_new_slot;
       sch_fill_v_q <= {sch_fill_v_q[0], sch_go_fill};
       sch_fill_slot_q[0] <= sch_cand_q;
@@ -342,12 +407,16 @@ module azd_tx_sched_engine (
         sch_dfc_q[sch_cur_q] <= sch_def_wb;
         sch_act_q <= 1'b0;
       end else if (sch_go_cur) begin
-        sch_def_q <= sch_def_q - {{(DEF_W - REC_W) {1'b0}}, sch_cur_size};
+        sch_def_q <= (sch_sw_take ? sch_def_plus : sch_def_q) - {{(DEF_W - REC_W) {1'b0}}, sch_cur_size};
+      end else if (sch_self_wrap) begin
+        sch_def_q <= sch_def_plus;
       end
+      if (sch_switch) sch_qcur_q <= sch_quantum[sch_cand_q*Q_W+:Q_W];
 
       // search point for the ring
       if (sch_switch) sch_srch_q <= sch_cand_q + 1'b1;
       else if (sch_wrap) sch_srch_q <= {SLOT_W{1'b0}};
+      else if (sch_self_wrap) sch_srch_q <= sch_cur_q + 1'b1;
       if (sch_switch && sch_cur_done) begin
         sch_cand_v_q <= sch_find_done[SLOT_W];
         sch_cand_q <= sch_fd;
@@ -360,6 +429,9 @@ module azd_tx_sched_engine (
         sch_cand_v_q <= sch_find_wrap[SLOT_W];
         sch_cand_q <= sch_find_wrap[SLOT_W-1:0];
         sch_cand_def_q <= sch_def_wrap;
+      end else if (sch_self_wrap) begin
+        // the candidate is searched again in the new round
+        sch_cand_v_q <= 1'b0;
       end else begin
         sch_cand_v_q <= sch_find_stay[SLOT_W];
         sch_cand_q <= sch_fs;
@@ -370,11 +442,14 @@ module azd_tx_sched_engine (
       if (sch_wrap) begin
         sch_fin_q <= {SLOTS{1'b0}};
         sch_got_q <= {SLOTS{1'b0}};
+      end else if (sch_self_wrap) begin
+        sch_fin_q <= {SLOTS{1'b0}};
+        sch_got_q <= sch_cur_1h;
       end else begin
         sch_fin_q <= sch_fin_q | (sch_cur_done ? sch_cur_1h : {SLOTS{1'b0}});
         sch_got_q <= sch_got_q | ((sch_switch | sch_go_fill) ? sch_cand_1h : {SLOTS{1'b0}});
       end
-      if (sch_wrap) sch_round <= sch_round + 1'b1;
+      if (sch_wrap | sch_self_wrap) sch_round <= sch_round + 1'b1;
       sch_wb_q <= sch_cur_done | (sch_switch & sch_act_q) | sch_go_fill | sch_fill_clr;
 
       // burst continuation
@@ -405,13 +480,24 @@ module azd_tx_sched_engine (
   wire [BW_W-1:0] sch_bf_head_w = sch_bf_w_q[sch_bf_rp_q];
   wire sch_retire = (sch_bf_cnt_q != {BF_CNT_W{1'b0}}) &&
       (sch_done_sum >= {{(WIN_W + 1 - BW_W) {1'b0}}, sch_bf_head_w});
+  wire [WIN_W-1:0] sch_done_d = sch_retire ?
+      sch_done_sum[WIN_W-1:0] - {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} : sch_done_sum[WIN_W-1:0];
+
+  // head after this cycle; a burst written now is the head when the list runs empty
+  wire [BF_PTR_W-1:0] sch_bf_rp_d = sch_bf_rp_q + {{(BF_PTR_W - 1) {1'b0}}, sch_retire};
+  wire sch_head_new = sch_go_new && (sch_bf_rp_d == sch_bf_wp_q);
+  wire [BW_W-1:0] sch_head_w_d = sch_head_new ? sch_new_w : sch_bf_w_q[sch_bf_rp_d];
+  wire [SLOT_W-1:0] sch_head_slot_d = sch_head_new ? sch_new_slot : sch_bf_slot_q[sch_bf_rp_d];
+  wire sch_head_v_d = sch_head_new || (sch_bf_cnt_q > {{(BF_CNT_W - 1) {1'b0}}, sch_retire});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_bf_wp_q  <= {BF_PTR_W{1'b0}};
-      sch_bf_rp_q  <= {BF_PTR_W{1'b0}};
+      sch_bf_wp_q <= {BF_PTR_W{1'b0}};
+      sch_bf_rp_q <= {BF_PTR_W{1'b0}};
       sch_bf_cnt_q <= {BF_CNT_W{1'b0}};
-      sch_done_q   <= {WIN_W{1'b0}};
+      sch_done_q <= {WIN_W{1'b0}};
+      sch_part_q <= {BW_W{1'b0}};
+      sch_part_slot_q <= {SLOT_W{1'b0}};
       for (i = 0; i < BF_DEPTH; i = i + 1) begin
         sch_bf_slot_q[i] <= {SLOT_W{1'b0}};
         sch_bf_w_q[i] <= {BW_W{1'b0}};
@@ -429,8 +515,12 @@ module azd_tx_sched_engine (
       if (sch_retire) sch_bf_rp_q <= sch_bf_rp_q + 1'b1;
       sch_bf_cnt_q <= sch_bf_cnt_q + {{(BF_CNT_W - 1) {1'b0}}, sch_go_new} -
           {{(BF_CNT_W - 1) {1'b0}}, sch_retire};
-      sch_done_q <= sch_retire ? sch_done_sum[WIN_W-1:0] - {{(WIN_W - BW_W) {1'b0}}, sch_bf_head_w} :
-          sch_done_sum[WIN_W-1:0];
+      sch_done_q <= sch_done_d;
+      sch_part_slot_q <= sch_head_slot_d;
+      if (!sch_head_v_d) sch_part_q <= {BW_W{1'b0}};
+      else if (sch_done_d < {{(WIN_W - BW_W) {1'b0}}, sch_head_w_d})
+        sch_part_q <= sch_done_d[BW_W-1:0];
+      else sch_part_q <= sch_head_w_d;
       for (i = 0; i < SLOTS; i = i + 1) begin
         sch_infl_q[i] <= sch_infl_q[i] +
             ((sch_go_new && (sch_new_slot == i[SLOT_W-1:0])) ? {{(WIN_W - BW_W) {1'b0}}, sch_new_w} : {WIN_W{1'b0}}) -
