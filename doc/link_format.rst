@@ -275,7 +275,8 @@ SEQ_SYNC       0100  next expected   exchange of numbers after bring-up
 Link types are used in D2D only. The numbering of beats, the link beats and
 the sequence and request-id fields of link words are defined in
 :doc:`retry`. In a numbered beat, idle control words carry the beat's
-sequence number. The acknowledge field of burst and idle words is the
+sequence number, and every burst and idle word folds it into its CRC24. The
+acknowledge field of burst and idle words is the
 sender's receive-side next expected beat number.
 
 C2C has no sequence numbers. There the acknowledge field of a burst or idle
@@ -317,7 +318,8 @@ Property            Value
 polynomial          ``328B63``
 initial value       ``FFFFFF``
 bit order           MSB first, bit 63 of each word first, no reflection
-final XOR           none
+final XOR           burst or idle word of a numbered D2D beat: the beat's
+                    sequence number in bits 7:0; otherwise none
 coverage            burst or idle word: the data words after the previous
                     burst or idle word, in stream order, then the word
                     itself with bits 23:0 zero; link word: the word itself
@@ -331,15 +333,35 @@ word covers only the data after it. Both ends also restart at link-up. The
 receiver starts a new accumulation after every burst or idle word whether or
 not it passed.
 
+The final XOR (the sequence fold) makes every burst and idle word check the
+number of the beat it is in, which the word does not carry otherwise. A
+receiver that has lost or repeated a whole row without a bit error counts the
+following beats wrongly. The first burst or idle word after the slip then
+fails its check whatever the data, and so does every later one until a replay
+restarts the count. Since the commit point moves only at a word that passed,
+nothing after a slip is committed. The parser checks bits 23:8 of the
+remainder and passes bits 7:0 on, and the retry receiver compares them with its
+count (:doc:`retry`). A word whose bits 23:8 match but whose fold differs from
+the count is a sequence gap, not a CRC24 error. Link words, unnumbered beats
+and every word in C2C have no fold.
+
 Example 1. Two data words ``0706050403020100`` and ``0F0E0D0C0B0A0908`` are
 closed by an idle word with EOP_Format 1000, reset calendar 1, calendar
 ``FFFF``, sequence ``05`` and acknowledge ``03``, which is
 ``91FFFF0503000000`` with its CRC field zero. The CRC24 over the three words
-is ``BF391E``, and the idle word is sent as ``91FFFF0503BF391E``.
+is ``BF391E``. The word is in the beat numbered ``05``, so the field is
+``BF391E ^ 000005 = BF391B`` and the idle word is sent as
+``91FFFF0503BF391B``.
 
 Example 2. A REPLAY_START link word with calendar zero, sequence ``2A`` and
 request id ``07`` is ``A600002A07000000`` with its CRC field zero. Its CRC24
 is ``596A4D``, and it is sent as ``A600002A07596A4D``.
+
+Example 3. A burst word with SOP on channel 3, EOP_Format 0000, reset
+calendar 1, calendar ``FFFF`` and acknowledge ``12`` opens the first beat after
+a REPLAY_START, so no data precedes it. With its CRC field zero it is
+``E1FFFF0312000000``, and its CRC24 is ``E82602``. In the beat numbered ``A7``
+the field is ``E826A5``, and the word is sent as ``E1FFFF0312E826A5``.
 
 Bursts
 ------

@@ -159,7 +159,8 @@ pc_valid             1      a checked beat
 pc_data              1024   beat as received
 pc_ctrl              16     control-word mask
 pc_good              16     word is a burst, idle or link control word of a
-                            known form whose CRC24 passed
+                            known form whose CRC24 passed (in D2D, bits 23:8
+                            for burst and idle words, the fold aside)
 pc_bad               16     word has bad framing bits, an unknown control
                             form, or a failing CRC24
 pc_link              1      the beat holds a good link control word
@@ -170,13 +171,17 @@ pc_seq_valid         1      the beat holds a good idle control word
 pc_seq               8      sequence field of the first one
 pc_ack_valid         1      the beat holds a good burst or idle word
 pc_ack               8      acknowledge field of the last one
+pc_fold_valid        1      D2D: the beat holds a good burst or idle word
+pc_fold              8      sequence fold of the first one
+pc_fold_split        1      the good burst and idle words differ in their fold
 pc_ev_crc24          1      the beat holds a CRC24 failure
 pc_ev_framing        1      the beat holds bad framing bits
 pc_ev_unknown        1      the beat holds an unknown control form
 ===================  =====  ==================================================
 
 ``azd_retry_rx`` drops duplicate and unnumbered beats and forwards the rest
-to the commit stage.
+to the commit stage. It also passes the acknowledge on to ``azd_retry_tx``
+only when the beat's fold equals its running count.
 
 ===================  =====  ==================================================
 Signal               Width  Meaning

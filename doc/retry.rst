@@ -18,17 +18,26 @@ Numbering and acknowledges
 --------------------------
 
 Each numbered beat carries an 8-bit sequence number, counted modulo 256. The
-number travels in the sequence field of the idle control words of the beat,
-so a beat without an idle word carries none. The receiver keeps its own
-count and checks it against every sequence field it sees.
+number travels in the sequence field of the idle control words of the beat
+and in the CRC24 of every burst and idle word (the sequence fold of
+:doc:`link_format`), so every beat with a burst or idle word checks it. The
+receiver keeps its own count and checks it against every sequence field and
+every fold it sees. A data run is at most 63 words, so a row lost or repeated
+without a bit error is seen at the first burst or idle word after it, before
+anything behind it is committed.
 
 The acknowledge field of every burst and idle word is the sender's receive
 side next expected number: every beat below it has been committed whole.
 It is taken from the commit point (``cm_commit_seq``) when the word is
 stamped, so a replayed beat carries a fresh acknowledge. A transmitter takes
-the acknowledge of every burst or idle word that passes CRC24, in duplicate
-and discarded beats alike, and the request number of every RETRY_REQUEST and
-SEQ_SYNC is taken as an acknowledge too. A value outside the window (below
+the acknowledge of every burst or idle word that passes CRC24 with the fold
+of the receiver's running count, in duplicate and discarded beats alike, and
+the request number of every RETRY_REQUEST and SEQ_SYNC is taken as an
+acknowledge too. The running count (``rr_count``) follows every numbered beat
+in every state outside a halt and is loaded from every REPLAY_START, so it
+equals the forwarding count in LIVE and DISCARD. An acknowledge is therefore
+checked by all 24 bits even in a beat that is dropped, and after a slip
+acknowledges are ignored until the next REPLAY_START. A value outside the window (below
 the oldest unacknowledged beat or above the next number) is ignored.
 
 The transmitter holds at most ``RETRY.UNACK_LIMIT`` unacknowledged beats
@@ -126,8 +135,8 @@ count matches         count                          point drop and count,
 numbered, damaged     forward (the  drop    drop     request, WAIT
                       commit stage
                       rolls back)
-sequence field off    abort,        drop    drop     request, WAIT
-the count             SETTLE
+sequence field or     abort,        drop    drop     request, WAIT
+fold off the count    SETTLE
 REPLAY_START with an  abort,        drop    accept,  restart the count
 id of ours            SETTLE                DISCARD
 REPLAY_START with     abort,        drop    drop     request, WAIT
@@ -228,9 +237,12 @@ The protocol relies on these properties of the lane layer and the link
 manager. The models assume them, and a unit that breaks one can lose or
 duplicate data.
 
-* While ``lm_link_up`` is high and ``lm_retry_freeze`` is low, no row is lost
-  or inserted silently. Damage is flagged per word (bad framing, unknown
-  form, CRC24), and a lost data word is caught by the CRC24 chain.
+* While ``lm_link_up`` is high and ``lm_retry_freeze`` is low, a row lost or
+  inserted is whole (all lanes of the map together). Damage is flagged per
+  word (bad framing, unknown form, CRC24), and a whole row lost or repeated
+  is caught by the sequence fold of the next burst or idle word. A slip of
+  exactly 256 rows would pass, which a lane layer that slips at most one row
+  at a time cannot produce between two burst or idle words.
 * ``lm_peer_reset`` is pulsed while ``lm_link_up`` is low, before the rise
   that ends that bring-up.
 * A retrain holds ``lm_link_up`` low for at least one cycle.
@@ -244,16 +256,18 @@ Signals between the retry units
 The two units of one side talk through these signals, besides the buses of
 :doc:`microarchitecture`.
 
-================  =====  ===================================================
-Signal            Width  Meaning
-================  =====  ===================================================
-rr_req_valid      1      send a request link beat
-rr_req_sync       1      the request is SEQ_SYNC, else RETRY_REQUEST
-rr_req_seq        8      its next expected number
-rr_req_id         8      its id
-rr_retrain        1      the receive side gave up after eight attempts
-rr_attempts       4      receive attempts since progress
-================  =====  ===================================================
+==================  =====  ===================================================
+Signal              Width  Meaning
+==================  =====  ===================================================
+rr_req_valid        1      send a request link beat
+rr_req_sync         1      the request is SEQ_SYNC, else RETRY_REQUEST
+rr_req_seq          8      its next expected number
+rr_req_id           8      its id
+rr_retrain          1      the receive side gave up after eight attempts
+rr_attempts         4      receive attempts since progress
+rr_peer_ack_valid   1      the parser's acknowledge passed the fold check of
+                           ``rr_count``, to the transmitter
+==================  =====  ===================================================
 
 Transmit pipeline
 -----------------
@@ -310,9 +324,11 @@ The models leave out the following:
 
 * the data direction from the other end, which is symmetric, and calendar
   bits;
-* the sequence field of idle words: model beats carry none, so the count is
-  checked only through the ghost numbers, and the SEQ_GAP path (which acts
-  like a damaged beat) is not exercised;
+* the sequence field of idle words and the sequence fold: model beats carry
+  neither, so the count is checked only through the ghost numbers, and the
+  SEQ_GAP path (which acts like a damaged beat) is not exercised. Lost and
+  repeated rows are covered by the unit test (``retry_slip``) and the
+  top-level test ``top_row_slip``;
 * the latency of the commit stage, which SETTLE covers in the RTL and the
   unit test covers with a commit stand-in of several cycles;
 * word damage and premature timeouts in the degrade and reset variants, which

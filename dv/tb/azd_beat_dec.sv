@@ -5,6 +5,7 @@ module azd_beat_dec
     parameter bit CHECK_FIELDS = 1,
     parameter bit STRICT = 1,
     parameter int DIR = -1,
+    parameter bit SEQ_FOLD = 1,
     parameter string NAME = "beat_dec"
 ) (
     input logic clk,
@@ -37,6 +38,10 @@ module azd_beat_dec
   // crc24 accumulation and burst state
   bit [23:0] accumulator;
   bit accumulator_valid;
+
+  // beat numbers, known from a REPLAY_START on; -1 for a link beat or an unknown number
+  int seq_next;
+  int beat_seq;
   bit tracking;
   bit burst_open;
   int burst_channel;
@@ -95,6 +100,8 @@ module azd_beat_dec
   function automatic void restart();
     accumulator = AZD_CRC24_INIT;
     accumulator_valid = 0;
+    seq_next = -1;
+    beat_seq = -1;
     tracking = 0;
     burst_open = 0;
     chunk = -1;
@@ -249,7 +256,11 @@ module azd_beat_dec
     // burst and idle words
     if (spacing >= 0 && !(kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP)) spacing++;
     if (CHECK_FIELDS) begin
+      // a numbered beat adds its number to the remainder; with the number unknown only the
+      // bits above it are checked
       expected = crc24_word(accumulator, crc_field_zero(word));
+      if (SEQ_FOLD && beat_seq >= 0) expected ^= 24'(beat_seq);
+      else if (SEQ_FOLD) expected[AZD_SEQ_W-1:0] = word[AZD_SEQ_W-1:0];
       if (accumulator_valid && expected != word[AZD_CW_CRC_HI:AZD_CW_CRC_LO]) begin
         crc_errors++;
         fail($sformatf("control word %h CRC24, expected %h", word, expected));
@@ -312,7 +323,15 @@ module azd_beat_dec
     if (restart_in) restart();
     else if (valid) begin
       beats++;
-      if (ctrl == '1 && data[63:61] == AZD_CW_LINK) link_beats++;
+      beat_seq = -1;
+      if (ctrl == '1 && data[63:61] == AZD_CW_LINK) begin
+        link_beats++;
+        if (data[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO] == AZD_LTYPE_REPLAY_START)
+          seq_next = int'(data[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO]);
+      end else if (seq_next >= 0) begin
+        beat_seq = seq_next;
+        seq_next = (seq_next + 1) % 256;
+      end
       for (int i = 0; i < beat_words; i++) begin
         if (ctrl[i]) control_word(data[64*i+:64]);
         else data_word(data[64*i+:64]);

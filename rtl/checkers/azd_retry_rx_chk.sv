@@ -13,7 +13,9 @@ module azd_retry_rx_chk (
     input logic cm_rollback,
     input logic rr_req_valid,
     input logic rr_retrain,
-    input logic rr_ev_seq_gap
+    input logic rr_ev_seq_gap,
+    input logic [7:0] rr_exp,
+    input logic [7:0] rr_count
 );
 
   localparam logic [1:0] ST_LIVE = 2'd0;
@@ -57,6 +59,10 @@ module azd_retry_rx_chk (
   a_request_not_live :
   assert property (@(posedge clk) disable iff (!rst_n) rr_req_valid |-> rr_state != ST_LIVE);
 
+  // the running count and the forwarding count agree whenever beats are forwarded
+  a_count_live :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_state == ST_LIVE |-> rr_count == rr_exp);
+
   c_resume_mid :
   cover property (@(posedge clk) disable iff (!rst_n) rr_resume && rr_first != 0);
   c_rollback_settle :
@@ -81,5 +87,7 @@ bind azd_retry_rx azd_retry_rx_chk u_retry_rx_chk (
     .cm_rollback(cm_rollback),
     .rr_req_valid(rr_req_valid),
     .rr_retrain(rr_retrain),
-    .rr_ev_seq_gap(rr_ev_seq_gap)
+    .rr_ev_seq_gap(rr_ev_seq_gap),
+    .rr_exp(rr_exp),
+    .rr_count(rr_count)
 );

@@ -207,8 +207,13 @@ module azd_ctrl_stamp (
     end
   end
 
+  // a numbered beat folds its sequence number into the crc24 of its burst and idle words
+  localparam integer SIDE_W = AZD_SEQ_W + 1;
+  wire st_numbered = (BUILD != AZD_BUILD_C2C) && !rt_beat_link;
+
   reg st_valid_s1;
   reg st_restart_s1;
+  reg [SIDE_W-1:0] st_side_s1;
   reg [AZD_BEAT_W-1:0] st_data_s1;
   reg [WORDS-1:0] st_ctrl_s1;
   reg [WORDS-1:0] st_seg_s1;
@@ -228,6 +233,7 @@ module azd_ctrl_stamp (
       st_seg_s1 <= st_burst | st_idle;
       st_link_s1 <= st_link;
       st_replay_s1 <= st_replay;
+      st_side_s1 <= {st_numbered, rt_beat_seq};
     end
   end
 
@@ -238,14 +244,11 @@ module azd_ctrl_stamp (
   wire [WORDS-1:0] st_crc_seg;
   wire [WORDS-1:0] st_crc_link;
   wire [WORDS*CRC_W-1:0] st_crc_value;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // no sideband is needed here
-  wire st_crc_side;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SIDE_W-1:0] st_crc_side;
 
   azd_crc24_beat #(
       .CHECK (0),
-      .SIDE_W(1)
+      .SIDE_W(SIDE_W)
   ) u_crc (
       .clk(clk),
       .rst_n(rst_n),
@@ -257,7 +260,7 @@ module azd_ctrl_stamp (
       .crc_in_seg(st_seg_s1),
       .crc_in_link(st_link_s1),
       .crc_in_replay(st_replay_s1),
-      .crc_in_side(1'b0),
+      .crc_in_side(st_side_s1),
       .crc_out_valid(st_crc_valid),
       .crc_out_data(st_crc_data),
       .crc_out_ctrl(st_crc_ctrl),
@@ -268,12 +271,18 @@ module azd_ctrl_stamp (
   );
 
   reg [AZD_BEAT_W-1:0] st_out;
+  wire [CRC_W-1:0] st_fold = {
+    {CRC_W - AZD_SEQ_W{1'b0}}, {AZD_SEQ_W{st_crc_side[AZD_SEQ_W]}} & st_crc_side[AZD_SEQ_W-1:0]
+  };
 
   always @* begin
     st_out = st_crc_data;
-    for (i = 0; i < WORDS; i = i + 1)
-    if (st_crc_seg[i] || st_crc_link[i])
-      st_out[i*AZD_WORD_W+AZD_CW_CRC_LO+:CRC_W] = st_crc_value[i*CRC_W+:CRC_W];
+    for (i = 0; i < WORDS; i = i + 1) begin
+      if (st_crc_seg[i])
+        st_out[i*AZD_WORD_W+AZD_CW_CRC_LO+:CRC_W] = st_crc_value[i*CRC_W+:CRC_W] ^ st_fold;
+      else if (st_crc_link[i])
+        st_out[i*AZD_WORD_W+AZD_CW_CRC_LO+:CRC_W] = st_crc_value[i*CRC_W+:CRC_W];
+    end
   end
 
   // zero beats until the pipeline has filled, so the lanes never see unknown data

@@ -19,6 +19,9 @@ module azd_rx_parse (
     pc_seq,
     pc_ack_valid,
     pc_ack,
+    pc_fold_valid,
+    pc_fold,
+    pc_fold_split,
     pc_ev_crc24,
     pc_ev_framing,
     pc_ev_unknown
@@ -26,6 +29,8 @@ module azd_rx_parse (
 
   `include "azd_defs.vh"
   `include "azd_link.vh"
+
+  parameter integer BUILD = AZD_BUILD_D2D;
 
   localparam integer WORDS = AZD_BEAT_WORDS;
   localparam integer CRC_W = AZD_CW_CRC_HI - AZD_CW_CRC_LO + 1;
@@ -53,6 +58,9 @@ module azd_rx_parse (
   output reg [AZD_SEQ_W-1:0] pc_seq;
   output reg pc_ack_valid;
   output reg [AZD_SEQ_W-1:0] pc_ack;
+  output reg pc_fold_valid;
+  output reg [AZD_SEQ_W-1:0] pc_fold;
+  output reg pc_fold_split;
   output reg pc_ev_crc24;
   output reg pc_ev_framing;
   output reg pc_ev_unknown;
@@ -127,15 +135,29 @@ module azd_rx_parse (
       .crc_out_value(pc_crc_value)
   );
 
-  // check every control word
+  // check every control word; in D2D the low bits of a burst or idle word's remainder carry the
+  // sequence number of its beat, which the retry receiver compares with its count
+  localparam integer FOLD_W = (BUILD == AZD_BUILD_C2C) ? 0 : AZD_SEQ_W;
+
   wire [WORDS-1:0] pc_framing = pc_crc_side[0+:WORDS];
   wire [WORDS-1:0] pc_form_unknown = pc_crc_side[WORDS+:WORDS];
   wire [WORDS-1:0] pc_checked = pc_crc_seg | pc_crc_link;
-  reg  [WORDS-1:0] pc_crc_ok;
+  reg [WORDS-1:0] pc_crc_ok;
+  reg [CRC_W-1:0] pc_syndrome;
+  reg [WORDS*AZD_SEQ_W-1:0] pc_word_fold;
 
   always @* begin
-    for (i = 0; i < WORDS; i = i + 1)
-    pc_crc_ok[i] = pc_crc_value[i*CRC_W+:CRC_W] == pc_crc_data[i*AZD_WORD_W+AZD_CW_CRC_LO+:CRC_W];
+    for (i = 0; i < WORDS; i = i + 1) begin
+      pc_syndrome = pc_crc_value[i*CRC_W+:CRC_W] ^ pc_crc_data[i*AZD_WORD_W+AZD_CW_CRC_LO+:CRC_W];
+      if (pc_crc_seg[i]) begin
+        pc_crc_ok[i] = pc_syndrome[CRC_W-1:FOLD_W] == {CRC_W - FOLD_W{1'b0}};
+        pc_word_fold[i*AZD_SEQ_W+:AZD_SEQ_W] = (FOLD_W != 0) ? pc_syndrome[AZD_SEQ_W-1:0] :
+                                                                {AZD_SEQ_W{1'b0}};
+      end else begin
+        pc_crc_ok[i] = pc_syndrome == {CRC_W{1'b0}};
+        pc_word_fold[i*AZD_SEQ_W+:AZD_SEQ_W] = {AZD_SEQ_W{1'b0}};
+      end
+    end
   end
 
   wire [WORDS-1:0] pc_crc_fail = pc_checked & ~pc_crc_ok;
@@ -150,6 +172,7 @@ module azd_rx_parse (
   reg [WORDS-1:0] pc_good_link_s1;
   reg [WORDS-1:0] pc_good_idle_s1;
   reg [WORDS-1:0] pc_good_close_s1;
+  reg [WORDS*AZD_SEQ_W-1:0] pc_fold_s1;
   reg pc_crc24_s1;
   reg pc_framing_s1;
   reg pc_unknown_s1;
@@ -179,6 +202,7 @@ module azd_rx_parse (
           ~pc_crc_data[i*AZD_WORD_W+AZD_CW_KIND_HI-1];
     end
     pc_good_close_s1 <= pc_word_good & pc_crc_seg;
+    pc_fold_s1 <= pc_word_fold;
   end
 
   // beat summaries: first good link word, first good idle word, last good burst or idle word
@@ -194,6 +218,10 @@ module azd_rx_parse (
   reg [WORDS-1:0] pc_link_seen;
   reg [WORDS-1:0] pc_idle_seen;
   reg [WORDS-1:0] pc_close_seen;
+  reg [WORDS-1:0] pc_close_first;
+  reg [WORDS-1:0] pc_close_after;
+  reg [AZD_SEQ_W-1:0] pc_fold_first;
+  reg pc_fold_differs;
 
   always @* begin
     pc_link_seen  = pc_good_link_s1;
@@ -204,12 +232,15 @@ module azd_rx_parse (
       pc_idle_seen  = pc_idle_seen | (pc_idle_seen << i);
       pc_close_seen = pc_close_seen | (pc_close_seen >> i);
     end
-    pc_link_first = pc_good_link_s1 & ~(pc_link_seen << 1);
-    pc_idle_first = pc_good_idle_s1 & ~(pc_idle_seen << 1);
-    pc_close_last = pc_good_close_s1 & ~(pc_close_seen >> 1);
-    pc_link_word  = {AZD_WORD_W{1'b0}};
-    pc_idle_word  = {AZD_WORD_W{1'b0}};
-    pc_close_word = {AZD_WORD_W{1'b0}};
+    pc_link_first  = pc_good_link_s1 & ~(pc_link_seen << 1);
+    pc_idle_first  = pc_good_idle_s1 & ~(pc_idle_seen << 1);
+    pc_close_last  = pc_good_close_s1 & ~(pc_close_seen >> 1);
+    pc_close_after = pc_good_close_s1;
+    for (i = 1; i < WORDS; i = i * 2) pc_close_after = pc_close_after | (pc_close_after << i);
+    pc_close_first = pc_good_close_s1 & ~(pc_close_after << 1);
+    pc_link_word   = {AZD_WORD_W{1'b0}};
+    pc_idle_word   = {AZD_WORD_W{1'b0}};
+    pc_close_word  = {AZD_WORD_W{1'b0}};
     for (i = 0; i < WORDS; i = i + 1) begin
       pc_link_word = pc_link_word | ({AZD_WORD_W{pc_link_first[i]}} &
                                      pc_data_s1[i*AZD_WORD_W+:AZD_WORD_W]);
@@ -218,6 +249,15 @@ module azd_rx_parse (
       pc_close_word = pc_close_word | ({AZD_WORD_W{pc_close_last[i]}} &
                                        pc_data_s1[i*AZD_WORD_W+:AZD_WORD_W]);
     end
+    // every burst and idle word of one beat carries the same number
+    pc_fold_first = {AZD_SEQ_W{1'b0}};
+    for (i = 0; i < WORDS; i = i + 1)
+    pc_fold_first = pc_fold_first | ({AZD_SEQ_W{pc_close_first[i]}} &
+                                     pc_fold_s1[i*AZD_SEQ_W+:AZD_SEQ_W]);
+    pc_fold_differs = 1'b0;
+    for (i = 0; i < WORDS; i = i + 1)
+    pc_fold_differs = pc_fold_differs |
+        (pc_good_close_s1[i] & (pc_fold_s1[i*AZD_SEQ_W+:AZD_SEQ_W] != pc_fold_first));
     pc_link_any  = |pc_good_link_s1;
     pc_idle_any  = |pc_good_idle_s1;
     pc_close_any = |pc_good_close_s1;
@@ -229,6 +269,8 @@ module azd_rx_parse (
       pc_link <= 1'b0;
       pc_seq_valid <= 1'b0;
       pc_ack_valid <= 1'b0;
+      pc_fold_valid <= 1'b0;
+      pc_fold_split <= 1'b0;
       pc_ev_crc24 <= 1'b0;
       pc_ev_framing <= 1'b0;
       pc_ev_unknown <= 1'b0;
@@ -237,6 +279,8 @@ module azd_rx_parse (
       pc_link <= pc_valid_s1 & pc_link_any;
       pc_seq_valid <= pc_valid_s1 & pc_idle_any;
       pc_ack_valid <= pc_valid_s1 & pc_close_any;
+      pc_fold_valid <= pc_valid_s1 & pc_close_any & (FOLD_W != 0);
+      pc_fold_split <= pc_valid_s1 & pc_fold_differs;
       pc_ev_crc24 <= pc_crc24_s1;
       pc_ev_framing <= pc_framing_s1;
       pc_ev_unknown <= pc_unknown_s1;
@@ -253,6 +297,7 @@ module azd_rx_parse (
     pc_link_id <= pc_link_word[AZD_CW_REQID_HI:AZD_CW_REQID_LO];
     pc_seq <= pc_idle_word[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO];
     pc_ack <= pc_close_word[AZD_CW_ACK_HI:AZD_CW_ACK_LO];
+    pc_fold <= pc_fold_first;
   end
 
 endmodule

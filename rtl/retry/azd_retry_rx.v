@@ -12,6 +12,10 @@ module azd_retry_rx (
     pc_link_id,
     pc_seq_valid,
     pc_seq,
+    pc_ack_valid,
+    pc_fold_valid,
+    pc_fold,
+    pc_fold_split,
     cm_commit_seq,
     cm_commit_pos,
     cm_rollback,
@@ -29,6 +33,7 @@ module azd_retry_rx (
     rr_resume,
     rr_abort,
     rr_ack_seq,
+    rr_peer_ack_valid,
     rr_req_valid,
     rr_req_sync,
     rr_req_seq,
@@ -62,6 +67,10 @@ module azd_retry_rx (
   input wire [AZD_SEQ_W-1:0] pc_link_id;
   input wire pc_seq_valid;
   input wire [AZD_SEQ_W-1:0] pc_seq;
+  input wire pc_ack_valid;
+  input wire pc_fold_valid;
+  input wire [AZD_SEQ_W-1:0] pc_fold;
+  input wire pc_fold_split;
   input wire [AZD_SEQ_W-1:0] cm_commit_seq;
   input wire [AZD_POS_W-1:0] cm_commit_pos;
   input wire cm_rollback;
@@ -79,6 +88,7 @@ module azd_retry_rx (
   output reg rr_resume;
   output reg rr_abort;
   output reg [AZD_SEQ_W-1:0] rr_ack_seq;
+  output wire rr_peer_ack_valid;
   output reg rr_req_valid;
   output reg rr_req_sync;
   output reg [AZD_SEQ_W-1:0] rr_req_seq;
@@ -114,7 +124,15 @@ module azd_retry_rx (
   wire rr_start_ours = rr_start && rr_id_any && (rr_id_ofs <= rr_id_span);
   wire rr_numbered = rr_beat && !pc_link;
   wire rr_damaged = rr_numbered && (|pc_bad);
-  wire rr_gap = rr_numbered && pc_seq_valid && (pc_seq != rr_exp);
+  // the crc24 of burst and idle words checks the beat's number as well as its sequence field
+  wire rr_fold_off = pc_fold_valid && (pc_fold_split || (pc_fold != rr_exp));
+  wire rr_gap = rr_numbered && ((pc_seq_valid && (pc_seq != rr_exp)) || rr_fold_off);
+
+  // number of the next numbered beat in every state, for acknowledges of dropped beats
+  reg [AZD_SEQ_W-1:0] rr_count;
+  wire rr_any_start = pc_valid && pc_link && (pc_link_type == AZD_LTYPE_REPLAY_START);
+  assign rr_peer_ack_valid = pc_ack_valid && pc_fold_valid && !pc_fold_split &&
+      (pc_fold == rr_count);
 
   // requests wait for a settled commit point and a healthy link
   wire rr_exhausted = rr_attempts == AZD_RETRY_ATTEMPTS_MAX[ATT_W-1:0];
@@ -216,6 +234,7 @@ module azd_retry_rx (
     if (!rst_n) begin
       rr_state <= ST_WAIT;
       rr_exp <= {AZD_SEQ_W{1'b0}};
+      rr_count <= {AZD_SEQ_W{1'b0}};
       rr_id <= {AZD_SEQ_W{1'b0}};
       rr_id_lo <= {AZD_SEQ_W{1'b0}};
       rr_id_any <= 1'b0;
@@ -242,7 +261,9 @@ module azd_retry_rx (
       rr_ev_seq_gap <= 1'b0;
     end else begin
       rr_state <= rr_state_nx;
-      rr_exp <= rr_exp_nx;
+      rr_exp   <= rr_exp_nx;
+      if (!rr_halt && rr_any_start) rr_count <= pc_link_seq;
+      else if (rr_numbered) rr_count <= rr_count + 1'b1;
       rr_due <= rr_due_nx;
       rr_due_sync <= rr_due_sync_nx;
       rr_halt_q <= rr_halt;

@@ -288,6 +288,9 @@ module azd_core (
   wire [AZD_SEQ_W-1:0] pc_seq;
   wire pc_ack_valid;
   wire [AZD_SEQ_W-1:0] pc_ack;
+  wire pc_fold_valid;
+  wire [AZD_SEQ_W-1:0] pc_fold;
+  wire pc_fold_split;
   wire pc_ev_crc24;
   wire pc_ev_framing;
   wire pc_ev_unknown;
@@ -711,6 +714,7 @@ module azd_core (
       wire [AZD_SEQ_W-1:0] rr_req_id;
       wire rr_retrain;
       wire [3:0] rr_attempts;
+      wire rr_peer_ack_valid;
 
       azd_retry_tx u_retry_tx (
           .clk(clk),
@@ -724,7 +728,7 @@ module azd_core (
           .rt_beat_link(rt_beat_link),
           .rt_beat_seq(rt_beat_seq),
           .pc_valid(pc_valid),
-          .pc_ack_valid(pc_ack_valid),
+          .pc_ack_valid(rr_peer_ack_valid),
           .pc_ack(pc_ack),
           .pc_link(pc_link),
           .pc_link_type(pc_link_type),
@@ -761,6 +765,10 @@ module azd_core (
           .pc_link_id(pc_link_id),
           .pc_seq_valid(pc_seq_valid),
           .pc_seq(pc_seq),
+          .pc_ack_valid(pc_ack_valid),
+          .pc_fold_valid(pc_fold_valid),
+          .pc_fold(pc_fold),
+          .pc_fold_split(pc_fold_split),
           .cm_commit_seq(cm_commit_seq),
           .cm_commit_pos(cm_commit_pos),
           .cm_rollback(cm_rollback),
@@ -778,6 +786,7 @@ module azd_core (
           .rr_resume(rr_resume),
           .rr_abort(rr_abort),
           .rr_ack_seq(rr_ack_seq),
+          .rr_peer_ack_valid(rr_peer_ack_valid),
           .rr_req_valid(rr_req_valid),
           .rr_req_sync(rr_req_sync),
           .rr_req_seq(rr_req_seq),
@@ -807,6 +816,11 @@ module azd_core (
       assign rr_first = {AZD_POS_W{1'b0}};
       assign rr_resume = 1'b0;
       assign rr_abort = 1'b0;
+
+      // no sequence numbers without replay
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_fold = ^{pc_fold_valid, pc_fold, pc_fold_split};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -828,7 +842,9 @@ module azd_core (
   );
 
   // receive
-  azd_rx_parse u_rx_parse (
+  azd_rx_parse #(
+      .BUILD(BUILD)
+  ) u_rx_parse (
       .clk(clk),
       .rst_n(core_rst_n),
       .lm_link_up(lm_link_up),
@@ -849,6 +865,9 @@ module azd_core (
       .pc_seq(pc_seq),
       .pc_ack_valid(pc_ack_valid),
       .pc_ack(pc_ack),
+      .pc_fold_valid(pc_fold_valid),
+      .pc_fold(pc_fold),
+      .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
       .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)

@@ -68,6 +68,8 @@ module parse_env #(
   logic pc_link, pc_seq_valid, pc_ack_valid;
   logic [3:0] pc_link_type;
   logic [7:0] pc_link_seq, pc_link_id, pc_seq, pc_ack;
+  logic pc_fold_valid, pc_fold_split;
+  logic [7:0] pc_fold;
   logic pc_ev_crc24, pc_ev_framing, pc_ev_unknown;
 
   logic rr_valid;
@@ -107,7 +109,9 @@ module parse_env #(
       .st_beat_ctrl(st_beat_ctrl)
   );
 
-  azd_rx_parse u_parse (
+  azd_rx_parse #(
+      .BUILD(BUILD)
+  ) u_parse (
       .clk(clk),
       .rst_n(rst_n),
       .lm_link_up(lm_link_up),
@@ -128,6 +132,9 @@ module parse_env #(
       .pc_seq(pc_seq),
       .pc_ack_valid(pc_ack_valid),
       .pc_ack(pc_ack),
+      .pc_fold_valid(pc_fold_valid),
+      .pc_fold(pc_fold),
+      .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
       .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)
@@ -402,7 +409,8 @@ module parse_env #(
         w[23:0] = serial(INIT, w);
         if (w[60:57] == L_REPLAY) tx_acc = INIT;
       end else begin
-        w[23:0] = serial(tx_acc, w);
+        // a numbered beat adds its sequence number to the crc24 of burst and idle words
+        w[23:0] = serial(tx_acc, w) ^ ((C2C || t.link) ? 24'h0 : {16'h0, seq});
         tx_acc  = INIT;
       end
       s.data[64*i+:64] = w;
@@ -459,6 +467,9 @@ module parse_env #(
     logic [7:0] seq;
     bit ack_valid;
     logic [7:0] ack;
+    bit fold_valid, fold_split;
+    logic [7:0] fold;
+    logic [WORDS*8-1:0] word_fold;
     bit ev_crc, ev_framing, ev_unknown;
     bit tx_link;
     int abs;
@@ -529,6 +540,7 @@ module parse_env #(
     if (!link_up) rx_acc = INIT;
     p.good = '0;
     p.bad = '0;
+    p.word_fold = '0;
     p.ev_crc = 0;
     p.ev_framing = |bad;
     p.ev_unknown = 0;
@@ -536,6 +548,8 @@ module parse_env #(
       logic [63:0] w = data[64*i+:64];
       logic [63:0] z = {w[63:24], 24'b0};
       logic [23:0] want;
+      logic [23:0] fold;
+      bit crc_ok;
       bit known;
       bit modify;
       // rewritten words get a good crc, so never over damaged data
@@ -571,13 +585,19 @@ module parse_env #(
       end else modify = 0;
       if (z[63:61] == K_LINK) want = serial(INIT, z);
       else want = serial(rx_acc, z);
+      fold = (C2C || tx_link || z[63:61] == K_LINK) ? 24'h0 : {16'h0, 8'(abs)};
       if (modify) begin
-        w = {z[63:24], want};
+        w = {z[63:24], want ^ fold};
         data[64*i+:64] = w;
       end
       known = !form_unknown(w);
-      if (w[63:61] != K_LINK && w[23:0] == want) rx_dirty = 0;
-      if (w[23:0] != want) begin
+      // in d2d the parser leaves the low byte of a burst or idle word's remainder to the count
+      if (!C2C && w[63:61] != K_LINK) begin
+        crc_ok = (w[23:8] == want[23:8]);
+        p.word_fold[8*i+:8] = w[7:0] ^ want[7:0];
+      end else crc_ok = (w[23:0] == want);
+      if (w[63:61] != K_LINK && w[23:0] == (want ^ fold)) rx_dirty = 0;
+      if (!crc_ok) begin
         p.bad[i] = 1;
         p.ev_crc = 1;
         if (inject) crc_hits[i]++;
@@ -600,6 +620,9 @@ module parse_env #(
     p.link_id = 'x;
     p.seq = 'x;
     p.ack = 'x;
+    p.fold_valid = 0;
+    p.fold_split = 0;
+    p.fold = 'x;
     for (int i = 0; i < WORDS; i++) begin
       logic [63:0] w = data[64*i+:64];
       if (!p.good[i]) continue;
@@ -616,11 +639,21 @@ module parse_env #(
       if (w[63:61] != K_LINK) begin
         p.ack_valid = 1;
         p.ack = w[31:24];
+        if (!C2C && !p.fold_valid) p.fold = p.word_fold[8*i+:8];
+        if (!C2C && p.fold_valid && p.word_fold[8*i+:8] != p.fold) p.fold_split = 1;
+        if (!C2C) p.fold_valid = 1;
       end
     end
     p.abs = abs;
     p.tx_link = tx_link;
     return p;
+  endfunction
+
+  // burst and idle words among the good words of a beat
+  int fold_rejects = 0;
+  function automatic logic [WORDS-1:0] fold_words(logic [BEAT_W-1:0] data, logic [WORDS-1:0] good);
+    for (int i = 0; i < WORDS; i++)
+    fold_words[i] = good[i] && data[64*i+63] && data[64*i+61+:3] != K_LINK;
   endfunction
 
   // receive scoreboard
@@ -1004,6 +1037,18 @@ module parse_env #(
           fail("sequence summary differs");
         if (pc_ack_valid !== want.ack_valid || (want.ack_valid && pc_ack !== want.ack))
           fail("acknowledge summary differs");
+        if (pc_fold_valid !== want.fold_valid || pc_fold_split !== want.fold_split ||
+            (want.fold_valid && pc_fold !== want.fold))
+          fail($sformatf(
+               "abs %0d: sequence fold %b %b %h, model %b %b %h",
+               want.abs,
+               pc_fold_valid,
+               pc_fold_split,
+               pc_fold,
+               want.fold_valid,
+               want.fold_split,
+               want.fold
+               ));
         if ({pc_ev_crc24, pc_ev_framing, pc_ev_unknown} !== {want.ev_crc, want.ev_framing, want.ev_unknown})
           fail($sformatf(
                "events %b%b%b, model %b%b%b",
@@ -1075,6 +1120,11 @@ module parse_env #(
           rr_ctrl <= pc_ctrl;
           rr_good <= pc_good;
           rr_bad <= pc_bad;
+          if (!C2C && pc_fold_valid && (pc_fold_split || pc_fold != 8'(fwd.abs))) begin
+            fold_rejects++;
+            rr_good <= pc_good & ~fold_words(pc_data, pc_good);
+            rr_bad <= pc_bad | fold_words(pc_data, pc_good);
+          end
           // link numbering restarts with each epoch, the commit count runs on
           rr_seq <= 8'(fwd.abs - epoch_base) + peer_offset;
           rr_first <= 4'd0;
@@ -1196,6 +1246,7 @@ module parse_env #(
         "%s: %0d errors injected (%0d framing, %0d unknown, %0d protocol), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
         C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, faults_made, rollbacks, guards,
         aborts, three_seg_beats, zero_len_segs);
+    if (!C2C) $display("d2d: %0d beats with a sequence fold off the count", fold_rejects);
   endtask
 
   bit done = 0;

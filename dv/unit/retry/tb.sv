@@ -112,6 +112,8 @@ module retry_end #(
   logic [7:0] rr_ack_seq;
   logic [3:0] rt_attempts;
   logic rt_ev_replay, rt_ev_ack_timeout, rr_ev_seq_gap;
+  int unsigned seq_gaps = 0;
+  always @(posedge clk) if (rr_ev_seq_gap) seq_gaps++;
   logic pc_valid;
   logic [1023:0] pc_data;
   logic [15:0] pc_ctrl, pc_good, pc_bad;
@@ -120,6 +122,8 @@ module retry_end #(
   logic [7:0] pc_link_seq, pc_link_id;
   logic pc_seq_valid, pc_ack_valid;
   logic [7:0] pc_seq, pc_ack;
+  logic pc_fold_valid, pc_fold_split, rr_peer_ack_valid;
+  logic [7:0] pc_fold;
   logic rr_valid, rr_resume, rr_abort;
   logic [1023:0] rr_data;
   logic [15:0] rr_ctrl, rr_good, rr_bad;
@@ -144,7 +148,7 @@ module retry_end #(
       .rt_beat_link(rt_beat_link),
       .rt_beat_seq(rt_beat_seq),
       .pc_valid(pc_valid),
-      .pc_ack_valid(pc_ack_valid),
+      .pc_ack_valid(rr_peer_ack_valid),
       .pc_ack(pc_ack),
       .pc_link(pc_link),
       .pc_link_type(pc_link_type),
@@ -181,6 +185,10 @@ module retry_end #(
       .pc_link_id(pc_link_id),
       .pc_seq_valid(pc_seq_valid),
       .pc_seq(pc_seq),
+      .pc_ack_valid(pc_ack_valid),
+      .pc_fold_valid(pc_fold_valid),
+      .pc_fold(pc_fold),
+      .pc_fold_split(pc_fold_split),
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
@@ -198,6 +206,7 @@ module retry_end #(
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
       .rr_ack_seq(rr_ack_seq),
+      .rr_peer_ack_valid(rr_peer_ack_valid),
       .rr_req_valid(rr_req_valid),
       .rr_req_sync(rr_req_sync),
       .rr_req_seq(rr_req_seq),
@@ -217,6 +226,8 @@ module retry_end #(
         if (rt_beat_ctrl[i]) begin
           if (rt_beat_data[64*i+61+:3] == K_IDLE) tx_data[64*i+32+:8] = rt_beat_seq;
           tx_data[64*i+24+:8] = rr_ack_seq;
+          // the number that the crc24 of the word checks, in place of the remainder
+          tx_data[64*i+:24] = {16'h0000, rt_beat_seq};
         end
       end
     end
@@ -229,6 +240,8 @@ module retry_end #(
       pc_link <= 1'b0;
       pc_seq_valid <= 1'b0;
       pc_ack_valid <= 1'b0;
+      pc_fold_valid <= 1'b0;
+      pc_fold_split <= 1'b0;
     end else begin
       pc_valid <= rx_valid;
       pc_data <= rx_data;
@@ -243,7 +256,25 @@ module retry_end #(
       pc_link_id <= '0;
       pc_seq <= '0;
       pc_ack <= '0;
+      pc_fold_valid <= 1'b0;
+      pc_fold_split <= 1'b0;
+      pc_fold <= '0;
       if (rx_valid) begin
+        bit fold_seen;
+        logic [7:0] fold_first;
+        fold_seen = 0;
+        fold_first = '0;
+        for (int i = 0; i < WORDS; i++) begin
+          logic [63:0] w;
+          w = rx_data[64*i+:64];
+          if (rx_ctrl[i] && !rx_bad[i] && w[63] && (w[63:61] != K_LINK)) begin
+            if (!fold_seen) fold_first = w[7:0];
+            else if (w[7:0] != fold_first) pc_fold_split <= 1'b1;
+            fold_seen = 1;
+          end
+        end
+        pc_fold_valid <= fold_seen;
+        pc_fold <= fold_first;
         for (int i = WORDS - 1; i >= 0; i--) begin
           logic [63:0] w;
           w = rx_data[64*i+:64];
@@ -387,6 +418,8 @@ module tb;
   int ack_loss = 0;
   int link_skew = 0;
   int persist_err = 0;
+  int slip_rate = 0;  // rows dropped or repeated without damage, per 1000 beats
+  int unsigned slips = 0;
   bit trace = 0;
   bit freeze_kick = 0;
   longint kick_after = 0;
@@ -529,7 +562,16 @@ module tb;
           kick_after  = now + 2000;
         end
         if (chan_lossy[s] && $urandom_range(3) == 0) dropped++;
-        else chan[s].push_back(b);
+        else if (slip_rate != 0 && link_up[r] && !freeze && $urandom_range(999) < slip_rate) begin
+          slips++;
+          if ($urandom_range(1)) begin
+            if (trace) $display("%0d tx%0d row dropped", now, s);
+          end else begin
+            chan[s].push_back(b);
+            b.t++;
+            chan[s].push_back(b);
+          end
+        end else chan[s].push_back(b);
       end
       // receive
       rx_valid[r] <= 1'b0;
@@ -649,6 +691,7 @@ module tb;
     void'($value$plusargs("reset_every=%d", reset_every));
     void'($value$plusargs("ack_loss=%d", ack_loss));
     void'($value$plusargs("skew=%d", link_skew));
+    void'($value$plusargs("slip=%d", slip_rate));
     void'($urandom(seed));
     begin
       int v;
@@ -725,6 +768,7 @@ module tb;
     err_rate = 0;
     link_err_pct = 0;
     persist_err = 0;
+    slip_rate = 0;
     ack_block <= 2'b00;
     drain <= 1'b1;
     begin
@@ -750,12 +794,15 @@ module tb;
              stale_starts, early_answers, discard_damaged, restarts);
     $display("mid-beat resumes %0d, lost resumes %0d", u_a.resumes_mid + u_b.resumes_mid,
              u_a.resumes_lost + u_b.resumes_lost);
+    $display("rows slipped %0d, sequence gaps %0d / %0d", slips, u_a.seq_gaps, u_b.seq_gaps);
 
     // each test must have met its case
     if (delivered[0] < 1000 || delivered[1] < 1000) fail("too little traffic");
     if (test == "clean" && (replays[0] + replays[1]) != 0) fail("replay on a clean link");
     if (test == "errors" && (u_a.resumes_mid + u_b.resumes_mid) == 0) fail("no mid-beat resume");
     if (test == "ack_loss" && ack_timeouts[0] == 0) fail("no acknowledge timeout");
+    if (test == "slip" && (slips < 10 || u_a.seq_gaps + u_b.seq_gaps < slips / 4))
+      fail("slipped rows were not caught as sequence gaps");
     if (test == "link_errors" && link_damaged == 0) fail("no damaged link beat");
     if (test == "stale" && early_answers == 0) fail("no answer to an earlier request");
     if (test == "freeze_start" && stale_starts == 0) fail("no stale replay start");
