@@ -523,11 +523,13 @@ C2C.
 Counters
 ~~~~~~~~
 
-Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits, saturates at all ones
-and counts the cycles in which its event occurs. For a per-lane event a cycle
-counts once however many lanes report it. A write of any value clears a
-counter. If its event occurs in the cycle of the clearing write, the counter
-reads 1 afterwards, so no event is lost. Every counter resets to 0.
+Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits and saturates at all
+ones. Counters 0 to 18 count the cycles in which their event occurs, and for
+a per-lane event a cycle counts once however many lanes report it. Counters
+19 to 21 count packets: each adds the number of ports that report the event
+in a cycle, up to three. A write of any value clears a counter. If events
+occur in the cycle of the clearing write, the counter reads their number
+afterwards, so no event is lost. Every counter resets to 0.
 
 ===  ===================  ======================================================
 n    Counter              Event
@@ -558,8 +560,8 @@ n    Counter              Event
 21   ERR_PKTS             a packet left an egress port with TUSER set
 ===  ===================  ======================================================
 
-Counters 19 to 21 count the cycles in which either port of the direction
-reports the event, so two packets in one cycle count once.
+Two packets that end in one cycle on ``m0_axis`` and ``m1_axis`` (or are
+accepted in one cycle on ``s0_axis`` and ``s1_axis``) add 2.
 
 Interrupts
 ~~~~~~~~~~

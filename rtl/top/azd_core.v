@@ -334,7 +334,8 @@ module azd_core (
   wire fc_ev_cal_timeout;
 
   // counters and interrupts
-  wire [AZD_COUNTERS-1:0] cnt_ev;
+  wire [AZD_CNT_RX_PKTS-1:0] cnt_ev;
+  wire [(AZD_COUNTERS-AZD_CNT_RX_PKTS)*2-1:0] cnt_pkt;
   wire [AZD_INT_SOURCES-1:0] int_ev;
 
   // registers
@@ -384,6 +385,7 @@ module azd_core (
       .rs_pool_used(rs_pool_used),
       .fc_xon(fc_xon),
       .cnt_ev(cnt_ev),
+      .cnt_pkt(cnt_pkt),
       .int_ev(int_ev)
   );
 
@@ -415,10 +417,12 @@ module azd_core (
   assign cnt_ev[AZD_CNT_DEGRADE] = lm_ev_degrade;
   assign cnt_ev[AZD_CNT_OOB_CRC4] = (D2D == 0) && ofr_cal_fail;
   assign cnt_ev[AZD_CNT_SKIP_DROP] = |lrx_ev_skip;
-  assign cnt_ev[AZD_CNT_RX_PKTS] = |rs_ev_rx_pkt;
-  assign cnt_ev[AZD_CNT_TX_PKTS] = (s0_axis_tvalid && s0_axis_tready && s0_axis_tlast) ||
-      (s1_axis_tvalid && s1_axis_tready && s1_axis_tlast);
-  assign cnt_ev[AZD_CNT_ERR_PKTS] = |rs_ev_err_pkt;
+
+  // packets, one count per port and direction
+  assign cnt_pkt[(AZD_CNT_RX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_rx_pkt[0]} + {1'b0, rs_ev_rx_pkt[1]};
+  assign cnt_pkt[(AZD_CNT_TX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, s0_axis_tvalid & s0_axis_tready & s0_axis_tlast} +
+      {1'b0, s1_axis_tvalid & s1_axis_tready & s1_axis_tlast};
+  assign cnt_pkt[(AZD_CNT_ERR_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_err_pkt[0]} + {1'b0, rs_ev_err_pkt[1]};
 
   assign int_ev[AZD_INT_LINK_DOWN] = lm_ev_link_down;
   assign int_ev[AZD_INT_LINK_UP] = lm_ev_link_up;

@@ -17,6 +17,7 @@ module tb;
   logic [31:0] prdata [2];
   logic pready[2], pslverr[2], irq[2];
   logic [NCNT-1:0] cnt_ev;
+  logic [5:0] cnt_pkt;
   logic [NINT-1:0] int_ev;
   logic [15:0] health, rx_lanes, blk_lock, mf_lock;
   logic [19:0] pool_used;
@@ -79,7 +80,8 @@ module tb;
         .lrx_mf_lock(mf_lock),
         .rs_pool_used(pool_used),
         .fc_xon(xon),
-        .cnt_ev(cnt_ev),
+        .cnt_ev(cnt_ev[18:0]),
+        .cnt_pkt(cnt_pkt),
         .int_ev(int_ev)
     );
   end
@@ -303,11 +305,14 @@ module tb;
     end
     for (int t = 0; t < 300; t++) begin
       @(negedge clk);
-      cnt_ev = $urandom;
-      for (int c = 0; c < NCNT; c++) n[c] += cnt_ev[c];
+      cnt_ev  = $urandom;
+      cnt_pkt = $urandom;
+      for (int c = 0; c < 19; c++) n[c] += cnt_ev[c];
+      for (int c = 19; c < NCNT; c++) n[c] += cnt_pkt[2*(c-19)+:2];
     end
     @(negedge clk);
-    cnt_ev = 0;
+    cnt_ev  = 0;
+    cnt_pkt = 0;
     for (int c = 0; c < NCNT; c++) begin
       rd_exp(0, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
       rd_exp(1, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
@@ -328,6 +333,38 @@ module tb;
     penable = 0;
     cnt_ev = 0;
     rd_exp(0, 12'h10C, 1, "event during clear");
+
+    // three packets in the cycle of the clearing write of a packet counter
+    @(negedge clk);
+    psel = 2'b01;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h100 + 4 * 20;
+    pwdata = 0;
+    @(negedge clk);
+    penable = 1;
+    cnt_pkt = 6'b00_11_00;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    cnt_pkt = 0;
+    rd_exp(0, 12'h150, 3, "packets during clear");
+
+    // a packet counter saturates when three packets cross its limit
+    g_dut[0].dut.reg_cnt[21] = 32'hFFFF_FFFE;
+    @(negedge clk);
+    cnt_pkt = 6'b11_00_00;
+    @(negedge clk);
+    cnt_pkt = 0;
+    rd_exp(0, 12'h154, 32'hFFFF_FFFF, "packet counter saturated");
+    g_dut[0].dut.reg_cnt[19] = 32'h0000_0010;
+    @(negedge clk);
+    cnt_pkt = 6'b00_00_10;
+    @(negedge clk);
+    cnt_pkt = 6'b00_00_11;
+    @(negedge clk);
+    cnt_pkt = 0;
+    rd_exp(0, 12'h14C, 32'h0000_0015, "two and three packets in one cycle");
 
     // saturation
     g_dut[0].dut.reg_cnt[5] = 32'hFFFF_FFFD;
@@ -350,10 +387,10 @@ module tb;
     if (irq[0]) fail("irq after clear");
     for (int c = 19; c < NCNT; c++) begin
       @(negedge clk);
-      cnt_ev = 1 << c;
+      cnt_pkt = 6'b11 << 2 * (c - 19);
     end
     @(negedge clk);
-    cnt_ev = 0;
+    cnt_pkt = 0;
     rd_exp(0, 12'h060, 0, "packet counters raise no interrupt");
     for (int c = 0; c < 19; c++) begin
       @(negedge clk);
@@ -434,6 +471,7 @@ module tb;
     paddr = 0;
     pwdata = 0;
     cnt_ev = 0;
+    cnt_pkt = 0;
     int_ev = 0;
     health = 0;
     rx_lanes = 0;
