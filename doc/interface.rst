@@ -398,8 +398,9 @@ irq           1     out  0            interrupt, level, active high
 
 Every access completes in its first access-phase cycle. PSLVERR is 1 for an
 access to an address not in the map, for an address with ``paddr[1:0]``
-nonzero, and for any access whose access phase falls while the core is in
-reset. Such an access has no effect and reads 0. A write to a read-only
+nonzero, for a write of a metaframe length below 72, and for any access whose
+access phase falls while the core is in reset. Such an access has no effect
+and reads 0. A write to a read-only
 register is ignored without an error, except that a write to a counter
 clears it. An access in the first cycle after reset is served normally and
 sees the reset values.
@@ -453,8 +454,8 @@ BURST.MAX           5:0      32           BurstMax in words: 8, 16, 24 or 32
 BURST.SHORT         13:8     8            BurstShort in words, 8 to BURST.MAX
 BURST.MIN           21:16    8            BurstMin in words, a multiple of 4,
                                           BURST.SHORT to BURST.MAX / 2
-METAFRAME.LENGTH    13:0     2048         blocks per metaframe, even, 64 to
-                                          8192
+METAFRAME.LENGTH    13:0     2048         blocks per metaframe, even, 72 to
+                                          8192; a write below 72 is refused
 RETRY.UNACK_LIMIT   7:0      160          unacknowledged beats, 1 to 255
 RETRY_TIMEOUT       15:0     512          cycles before a retry request is
                                           repeated
@@ -482,6 +483,10 @@ Writes to configuration take effect as follows:
 * BURST, CTRL.BURST_MIN_EN and QUANTUM apply from the next burst boundary of
   each channel. A burst already sized keeps the values it was sized with.
 * Thresholds, SHARE_LIMIT and timeouts apply from the cycle after the write.
+* A write to METAFRAME whose bits 13:1 give a length below 72 ends with
+  PSLVERR and leaves the register unchanged. The minimum is the shortest
+  metaframe that the deskew unit aligns unambiguously for 32 blocks of skew
+  (:doc:`link_format`).
 * METAFRAME.LENGTH and RETRY.UNACK_LIMIT read back what was written at once,
   but the link uses the values they held when CTRL.LINK_EN was last 0 or
   when reset ended. Both sides must use the same metaframe length.

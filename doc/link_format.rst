@@ -51,7 +51,7 @@ Metaframe
 ---------
 
 A metaframe is ``L`` blocks per lane, where ``L`` is METAFRAME.LENGTH (even,
-64 to 8192, 2048 after reset). Every lane sends the same positions in the
+72 to 8192, 2048 after reset). Every lane sends the same positions in the
 same row:
 
 ==============  ============================================================
@@ -65,9 +65,16 @@ L-1             diagnostic
 ==============  ============================================================
 
 Because ``L`` is even, a beat never straddles a metaframe in the 8-lane map.
-METAFRAME.LENGTH is taken as 64 when it is below 64 and as 8192 when it is
-above 8192, and bit 0 is ignored. The transmitter and the receiver apply the
-same rule.
+METAFRAME.LENGTH is taken as 8192 when it is above 8192, and bit 0 is
+ignored. A write below 72 is refused (:doc:`interface`), because the deskew
+unit tells the sync words of consecutive metaframes apart by their spacing
+alone. On the receive side a metaframe is ``L - 1`` words, or
+``(L - 1) x 67 / 64`` cycles, from sync to sync. A lane is aligned with the
+first lane to hold its sync word if it holds its own within the hunt window of
+40 cycles, and the lanes of one metaframe differ by at most 34 cycles (32
+blocks). The sync of the next metaframe on the earliest lane therefore comes
+at least ``(L - 1) x 67 / 64 - 34`` cycles after the first one, which exceeds
+40 only for ``L`` of 72 or more.
 
 Retimers may add or drop skip words anywhere on a lane. The receiver removes
 a block as a skip when its 67 bits differ in at most one bit from either form

@@ -97,6 +97,7 @@ localparam integer AZD_CAL_TIMEOUT_C2C = 288;
 localparam integer AZD_RETRY_TIMEOUT_DEFAULT = 512;
 localparam integer AZD_ACK_TIMEOUT_DEFAULT = 1024;
 localparam integer AZD_SHARE_LIMIT_DEFAULT = 24;
+localparam integer AZD_MF_LEN_REG_MIN = 72;
 localparam integer AZD_QUANTUM_DEFAULT = 256;
 
 // link status fields

@@ -179,9 +179,14 @@ module azd_regs (
   // every access completes in its first access cycle, and fails in reset
   assign pready = 1'b1;
   assign reg_access = psel & penable;
-  assign pslverr = reg_access & (reg_rd_err | ~rst_n);
+  // the deskew tells metaframes apart by timing only above the minimum length
+  wire [AZD_MF_LEN_W-1:0] reg_mf_even = {pwdata[AZD_MF_LEN_W-1:1], 1'b0};
+  wire reg_wr_err = pwrite && (paddr == AZD_REG_METAFRAME) &&
+      (reg_mf_even < AZD_MF_LEN_REG_MIN[AZD_MF_LEN_W-1:0]);
+
+  assign pslverr = reg_access & (reg_rd_err | reg_wr_err | ~rst_n);
   assign prdata = (reg_access & ~reg_rd_err & rst_n) ? reg_rd : {DW{1'b0}};
-  assign reg_wr = reg_access & pwrite & ~reg_rd_err;
+  assign reg_wr = reg_access & pwrite & ~reg_rd_err & ~reg_wr_err;
 
   // counter and quantum windows
   assign reg_cnt_off = paddr - AZD_REG_CNT_BASE;

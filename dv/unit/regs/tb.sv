@@ -185,6 +185,7 @@ module tb;
     };
     logic [31:0] v, e;
     int nq = 67;
+    logic [31:0] short_len[] = '{0, 2, 64, 70, 71, 32'h0000_4046, 32'h0001_0000};
 
     // reset values
     foreach (cfg[i]) rd_exp(b, cfg[i], reset_of(b, cfg[i]), "reset");
@@ -201,11 +202,25 @@ module tb;
     repeat (20) begin
       foreach (cfg[i]) begin
         v = $urandom;
+        if (cfg[i] == 12'h010) v = 72 + $urandom_range(0, 16383 - 72);
         wr(b, cfg[i], v);
         v &= mask[i];
         rd_exp(b, cfg[i], v, "read back");
       end
     end
+
+    // metaframe lengths below 72 are refused and leave the field as it was
+    wr(b, 12'h010, 32'h0000_0048);
+    foreach (short_len[k]) begin
+      logic [31:0] rd;
+      logic err;
+      apb(b, 1, 12'h010, short_len[k], rd, err);
+      checks++;
+      if (!err) fail($sformatf("build %0d: no pslverr for metaframe length %0d", b, short_len[k]));
+      rd_exp(b, 12'h010, 32'h0000_0048, "metaframe length after a refused write");
+    end
+    wr(b, 12'h010, 32'h0000_0049);
+    rd_exp(b, 12'h010, 32'h0000_0049, "metaframe length 72 with bit 0 set");
 
     // outputs follow the registers
     wr(b, 12'h00C, 32'h0010_0C28);
