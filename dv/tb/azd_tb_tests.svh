@@ -40,6 +40,8 @@ task automatic test_selftest_phy();
   crc24 = crc24_word(crc24, 64'h91FFFF0503000000);
   if (crc24 != 24'hBF391E) fail_now($sformatf("CRC24 example 1 gives %h", crc24));
   if (crc24_word(AZD_CRC24_INIT, 64'hA600002A07000000) != 24'h596A4D) fail_now("CRC24 example 2");
+  if ((crc24_word(AZD_CRC24_INIT, 64'hE1FFFF0312000000) ^ 24'hA7) != 24'hE826A5)
+    fail_now("CRC24 example 3");
   if (crc24_word(AZD_CRC24_INIT, 64'h8000000000000000) != 24'h29C245)
     fail_now("idle word of unused lanes");
   crc32 = crc32_word(AZD_CRC32_INIT, AZD_SYNC_WORD);
@@ -928,6 +930,10 @@ initial begin
           "top_replay_payload"
       ) || selected(
           "top_threshold_errors"
+      ) || selected(
+          "top_fc_loop"
+      ) || selected(
+          "top_pkt_counters"
       )))
     fail_now($sformatf("unknown test %s", test_name));
 end

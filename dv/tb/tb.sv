@@ -213,5 +213,6 @@ module tb;
   `include "azd_tb_checks.svh"
   `include "azd_tb_tasks.svh"
   `include "azd_tb_tests.svh"
+  `include "azd_tb_tests_link.svh"
 
 endmodule
