@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 ! python3 mutate.py M02 .
