@@ -5,7 +5,8 @@ The plan was reviewed before design work by working concrete cases through
 it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
-first review and rows C1 to C6 from a second review of the fixed plan.
+first review and rows C1 to C6 from a second review of the fixed plan. Rows
+D1 to D8 come from a review of the landed D2D design.
 A covering test marked as not yet written is in the plan of
 :doc:`verification` but not yet in the suite.
 
@@ -159,3 +160,67 @@ A covering test marked as not yet written is in the plan of
      - The commit bus carries three segments, and reassembly appends three
        bursts per beat and slice.
      - top_three_commits, tx_sched bench (tx_three_close), parse bench
+   * - D1
+     - One sink stalls for good. After a replay its channel took the slice
+       pool past POOL_THRESH.XOFF, and the 31 other channels of the slice
+       stayed at XOFF for as long as the one egress port was congested.
+     - head-of-line blocking
+     - The headroom is derived again as ``H + C + max(T, U + Δ)`` from the
+       loop as measured, every reset threshold follows from it, and
+       SHARE_LIMIT keeps share plus headroom below the slice XOFF threshold
+       (:doc:`flow_control`).
+     - top_fc_loop (loop measured and checked), pool bound checker in every
+       top-level test, top_stalled_sink_replay
+   * - D2
+     - The headroom ``U + H + T`` counts the acknowledge path twice, and the
+       larger of ``U`` and ``T`` plus ``H`` misses the beats numbered between
+       the acknowledge of a replayed window and the XOFF arriving.
+     - overflow or lost buffer space
+     - The window bound is ``U + L - A`` beats after the threshold commit,
+       whatever the errors, and the rate bound ``F + L`` applies without them.
+     - top_fc_loop, pool bound checker
+   * - D3
+     - The D2D loop measured about 170 cycles against the 150 that the
+       thresholds used, because the stamp, lane transmitter, parser, commit
+       stage and reassembly are over their latency budgets.
+     - overflow (commit guard acts)
+     - The budgets are replaced by the measured paths, and the thresholds use
+       them rounded up.
+     - top_fc_loop
+   * - D4
+     - Under full load a whole row lost or repeated without a bit error, with
+       no idle word in the beats after it, reached the commit point through a
+       CRC24 that happened to match.
+     - loss, duplication
+     - Every burst and idle word folds its beat's sequence number into its
+       CRC24, so the first one after a slip fails whatever the data. The
+       retry receiver keeps a running count so that acknowledges keep a full
+       24-bit check.
+     - retry_slip, retry_slip_errors, parse bench, top_row_slip
+   * - D5
+     - Two packets that end in one cycle on the two egress ports counted once
+       in RX_PKTS, and likewise for TX_PKTS and ERR_PKTS.
+     - wrong count
+     - Counters 19 to 21 add the number of ports that report the event.
+     - regs bench, top_pkt_counters
+   * - D6
+     - METAFRAME.LENGTH 64 with 32 blocks of skew. The sync word of the next
+       metaframe on the earliest lane arrives inside the hunt window of the
+       latest lane, so the deskew unit can align on two different metaframes.
+     - wrong data
+     - A write of a length below 72 ends with PSLVERR and leaves the register
+       unchanged.
+     - regs bench
+   * - D7
+     - Mutant M02 was waived because its equivalence proof did not finish, and
+       M21 and M25 survived with neither a test nor a proof.
+     - test gap
+     - M02 is proved equivalent by k-induction over a miter strengthened by
+       register correspondence. M21 and M25 stay open (dv/mutants.tsv).
+     - dv/formal/mutants/M02.sby
+   * - D8
+     - With 32 blocks of skew in both directions the acknowledge round trip
+       comes close to the unacknowledged limit of 160 beats.
+     - throughput
+     - @WINDOW@
+     - top_fc_loop (most beats unacknowledged)

@@ -20,10 +20,10 @@ Receive buffers
 =====================  ===========  =====  =========  =========  =========
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
-slice pool, D2D        512          rows   318        194        128
+slice pool, D2D        512          rows   200        312        256
 slice pool, C2C        512          rows   198        314        256
-AXI request buffer     8192         words  5088       3104       2560
-doorbell buffer        512          words  413 max    96         64
+AXI request buffer     8192         words  3200 min   4064       3584
+doorbell buffer        512          words  287 max    224        160
 AXI response buffer    3072         words  reserved   none       none
 =====================  ===========  =====  =========  =========  =========
 
@@ -42,67 +42,111 @@ committed data, because the commit stage passes on no speculative words.
 Headroom
 --------
 
-The headroom of a buffer in D2D is the sum of three terms, each counted in
-beats and multiplied by the most the buffer can take from one beat:
+The headroom of a buffer is counted in beats and multiplied by the most the
+buffer can take from one beat. Let beat ``b0`` be the commit that takes the
+buffer to its XOFF threshold, at cycle ``t0``. Every beat that the buffer can
+still take was numbered by the far retry transmitter after ``b0`` and left the
+far XOFF gate before the gate saw the new state, or had already passed the
+gate. The terms are these, in D2D:
 
-``headroom = U + H + T``
+* ``L``, the calendar path: from the commit to the far scheduler sampling the
+  new state, including the wait for the entry's chunk.
+* ``F``, the forward path: from the numbering of a beat by the far retry
+  transmitter to its commit here. ``T = F + L`` is the flow-control loop.
+* ``A``, the acknowledge path: from a commit here to the far retry
+  transmitter taking its acknowledge. ``Δ = L - A`` is how far the calendar
+  lags the acknowledge of the same commit.
+* ``H``, the beats past the gate and not yet numbered: the scheduler read
+  pipeline, the packer and the rest of the bursts in progress.
+* ``U``, the unacknowledged limit (RETRY.UNACK_LIMIT).
+* ``C``, one calendar round lost to a reverse-direction error. After a word
+  that fails CRC24 the receiver ignores calendar bits until the next good
+  word with the reset-calendar bit, while acknowledges resume at the next good
+  word.
 
-* ``U`` is the unacknowledged limit (RETRY.UNACK_LIMIT, 160 after reset).
-  After a receive error no commit happens and so no XOFF is raised, while the
-  transmitter keeps sending until ``U`` beats are unacknowledged. After the
-  replay every one of them commits.
-* ``H`` is what is held between the XOFF gate and the retry transmitter: the
-  scheduler read pipeline, the packer and the bursts already past the gate.
-  Its budget is 8 beats.
-* ``T`` is the flow-control loop below, in beats at one beat per cycle.
+Two bounds hold for the beats numbered after ``b0`` before the gate closes at
+``t0 + L``:
 
-In C2C there is no replay, so ``U`` is zero, and ``T`` is the out-of-band
-loop at one beat per two cycles in the 8-lane map.
+* Rate. At most one beat is numbered per cycle. When ``b0`` was committed on
+  its first transmission it was numbered at ``t0 - F`` or later, so at most
+  ``F + L = T`` beats follow it.
+* Window. While ``b0`` is unacknowledged the transmitter numbers at most
+  ``U - 1`` beats after it. Its acknowledge reaches the transmitter at
+  ``t0 + A`` at the earliest, and from then until ``t0 + L`` at most
+  ``L - A`` more beats are numbered, so at most ``U + Δ`` follow it. This bound
+  holds with or without errors.
 
-With the budgets ``H = 8`` and ``T = 150`` the D2D sum is ``U + 158`` beats.
-A pool takes at most one row per beat, so its headroom is 318 rows in D2D
-and 198 rows in C2C. The AXI request buffer takes up to 16 words per beat,
-so its headroom is ``16 x 318 = 5088`` words. A beat holds at most one
-doorbell, so the doorbell buffer needs ``U + 158`` words, at most 413 with
-``U = 255``.
+After a receive error ``b0`` can be committed long after it was numbered, in
+a replay that commits the whole window at once, and only the window bound
+applies. Without errors both apply. The worst case is therefore
 
-When RETRY.UNACK_LIMIT is changed, the D2D thresholds must follow:
+``headroom = H + C + max(T, U + Δ)``
 
-* ``POOL_THRESH.XOFF = 512 - (U + 158)``;
-* ``PROTO_THRESH.XOFF = 8192 - 16 x (U + 158)``.
+The sum ``U + H + T`` counts the beats numbered while the acknowledge of
+``b0`` travels twice, since a transmitter with a full window numbers no beat
+until that acknowledge arrives. The larger of ``U`` and ``T`` plus ``H``
+misses ``Δ``: the beats numbered between the acknowledge of the replayed
+window and the XOFF arriving. ``C`` covers one reverse-direction error in a
+loop. More errors in one loop can delay the calendar further, up to the
+calendar age limit (CAL_TIMEOUT), and that case is left to the commit guard.
 
-Both stay positive for every ``U`` up to 255.
+In C2C there is no replay and no acknowledge, so only the rate bound applies,
+with ``T`` the out-of-band loop at one beat per two cycles in the 8-lane map.
 
 D2D loop
 ~~~~~~~~
 
-The loop runs from the commit that takes a buffer to its threshold to the
-arrival of the last beat that passed the XOFF gate before the gate saw the
-new state. The beats held past the gate are counted in ``H`` and their
-pipeline is left out here. The figures are budgets that the RTL must meet,
-at 360 MHz.
+The loop as built is measured by ``make test`` (``top_fc_loop``): slice 0 of
+side b fills with every sink stalled while side a sends to slice 0 alone,
+with 32 blocks of skew in both directions, the 16-lane map and the reset
+configuration. The test prints each path and fails when the loop exceeds the
+figures that the thresholds below are derived from.
 
-=====================================================  =======
-Step                                                   Cycles
-=====================================================  =======
-pool or buffer count updated after the commit          2
-threshold compare to the calendar vector               2
-wait for the entry's chunk, one calendar round         12
-calendar stamped and CRC24 computed                    4
-stamp to CRC24 check on the far side                   56
-calendar entry to ``fc_xon``                           2
-scheduler samples ``fc_xon``                           1
-retry transmitter and stamp for beats past the gate    6
-stamp to CRC24 check on the near side                  56
-sequence check, commit and buffer write                7
-total, budget 150                                      148
-=====================================================  =======
+=======================================================  ========  ============
+Path                                                     Measured  Used
+=======================================================  ========  ============
+``L``, commit to the far scheduler's XOFF                84
+``F``, beat numbered to its commit at the far side       88
+``A``, commit to the acknowledge at the far transmitter  79 to 86
+``T = F + L``, the loop                                  172       176
+``Δ = L - A``, with the shortest ``A``                   5         8
+``H``, gate closed to the last row, beyond ``F``         11        12
+``C``, one calendar round                                          12
+beats numbered and not acknowledged, at most             158       ``U`` = 160
+=======================================================  ========  ============
 
-The calendar round is 12 cycles at most because consecutive control words
-are at most ``BurstMax / 8 + 1 = 33`` words apart, so five chunks take at
-most 165 words, or 11 beats plus pacing stalls. In the 8-lane map every step
-takes the same or more cycles, but a beat takes two rows, so fewer beats
-arrive in the loop and the 16-lane figures cover it.
+``H`` is measured as the cycles from the gate closing to the last row gained,
+beyond the longest forward path. By design at most ``2 x BurstMax / 8`` words
+of a channel (four beats) leave the packer after the scheduler samples XOFF,
+and the scheduler and packer hold up to four beats more, which the measured
+figure exceeds by the pacing stalls of the lanes. ``C`` is a round of five
+control words at most 33 words apart, 11 beats plus pacing stalls. The used
+figures round the measured ones up.
+
+With the reset ``U = 160`` the headroom is ``12 + 12 + max(176, 160 + 8) =
+200`` beats.
+
+Thresholds
+~~~~~~~~~~
+
+Every D2D reset threshold follows from the headroom ``200``:
+
+* a slice pool takes at most one row per beat, so POOL_THRESH.XOFF is
+  ``512 - 200 = 312`` rows. POOL_THRESH.XON is 256 rows, above the loop
+  of 176 rows that the egress can drain while a new XON travels, so the pool
+  does not run dry at the return to XON.
+* the AXI request buffer takes up to 16 words per beat and needs
+  ``16 x 200 = 3200`` words of headroom, so its XOFF may be as high as
+  ``8192 - 3200 = 4992``. PROTO_THRESH has 12-bit fields and the buffer's
+  amount is held at 4095 above that, so the reset XOFF is 4064 and XON 3584.
+* a beat holds at most one doorbell. The doorbell thresholds are fixed and
+  hold for every ``U`` up to 255: ``512 - (12 + 12 + 255 + 8) = 225``, so
+  XOFF is 224 words and XON 160.
+
+When RETRY.UNACK_LIMIT is changed, the pool and AXI request thresholds must
+follow: POOL_THRESH.XOFF is ``512 - (24 + max(176, U + 8))`` rows and
+PROTO_THRESH.XOFF at most ``8192 - 16 x (24 + max(176, U + 8))`` words,
+within its 12-bit field.
 
 C2C loop
 ~~~~~~~~
@@ -180,13 +224,16 @@ reference, so the count is an upper bound of the rows the channel keeps from
 being freed, and with short bursts packed into one row the limit can act at
 a third of SHARE_LIMIT.
 
-Without receive errors a channel gains at most ``H + T`` rows after it
-passes its limit (158 in D2D, 198 in C2C). With the reset values a single
-stalled channel therefore stays below POOL_THRESH.XOFF (182 against 194 in
-D2D, 222 against 314 in C2C), and the other channels of its slice keep
-flowing. After a replay it can take its slice past the threshold until its
-sink resumes. The limit is a fairness measure, and the pool threshold alone
-guarantees that no pool overflows.
+The channel's own XOFF travels the same loop as the pool's, so after it
+passes its limit a channel gains at most the headroom, with or without
+receive errors. A stalled channel therefore holds at most
+``SHARE_LIMIT + 200`` rows in D2D, and it stays below POOL_THRESH.XOFF when
+``SHARE_LIMIT <= 312 - 200 - 1 = 111``. The reset value of 24 leaves room for
+four stalled channels in one slice (``4 x 24 + 200 = 296``) before the slice
+turns XOFF, so the other channels of a slice keep flowing while a few of its
+sinks are stalled, before and after a replay. In C2C the headroom is 198 rows
+and the bound is ``24 + 198 = 222`` against 314. The limit is a fairness
+measure, and the pool threshold alone guarantees that no pool overflows.
 
 Commit guard
 ~~~~~~~~~~~~
@@ -195,8 +242,11 @@ The commit stage never writes a beat that a buffer cannot take. In D2D it
 discards the beat and everything after the commit point and asks for a
 replay, as for a receive error. This counts POOL_GUARD but not as a failed
 attempt toward a retrain. In C2C the beat is dropped and every open packet
-is closed with the error flag. With the thresholds above the guard never
-acts, and the testbench expects the POOL_GUARD counter to stay zero.
+is closed with the error flag. With the thresholds above the guard acts only
+when more than one reverse-direction error delays the calendar within one
+loop (term ``C``), and the testbench expects the POOL_GUARD counter to stay
+zero. Every top-level test also checks that no pool holds more than its XOFF
+threshold plus the headroom of its unacknowledged limit.
 
 Out-of-band calendar
 --------------------

@@ -11,9 +11,9 @@ lane map has no valid bits and advances on the registered beat enable
 Latency budgets
 ---------------
 
-The budgets, in core cycles, are the plan's. The flow-control and retry
-arithmetic of :doc:`flow_control` and :doc:`retry` is built from them. The
-last column gives the latency of the RTL.
+The budgets, in core cycles, are the plan's. The last column gives the
+latency of the RTL. The flow-control arithmetic of :doc:`flow_control` is
+built from the paths as measured, not from the budgets.
 
 ==================  ===========================================  ======  =======
 Unit                Span                                         Budget  RTL
@@ -44,20 +44,31 @@ azd_regs            APB access                                   0       0
 ==================  ===========================================  ======  =======
 
 The stamp, lane transmitter, parser and commit stage exceed their budgets by
-11 cycles in each direction of the flow-control loop, so the D2D loop is
-about 170 cycles against the budget of 150. The thresholds of
-:doc:`flow_control` still use the budget. The commit guard keeps the pools
-from overflowing in either case.
+11 cycles in each direction of the flow-control loop. The budgets are
+therefore replaced by the measured paths below, with 32 blocks of skew in
+both directions (``top_fc_loop`` of ``make test``), and every threshold is
+derived from those.
 
-Path figures built from the unit budgets:
+==============================================  ==========  ==========
+Path                                            Budget      Measured
+==============================================  ==========  ==========
+retry transmitter to commit at the far side     69 cycles   88 cycles
+commit to the far scheduler's XOFF              79 cycles   84 cycles
+flow-control loop, D2D                          150 cycles  172 cycles
+acknowledge round trip                          130 beats   158 beats
+==============================================  ==========  ==========
+
+The acknowledge round trip leaves a margin of two beats below the
+unacknowledged limit of 160 at full skew, so the window does not stall the
+transmitter.
+
+Other path figures built from the unit budgets:
 
 ==============================================  ==========================
 Path                                            Budget
 ==============================================  ==========================
 stamp to CRC24 check, 32 blocks of skew         56 cycles
 replay round trip                               140 cycles
-acknowledge round trip                          130 beats
-flow-control loop, D2D                          150 cycles
 flow-control loop, C2C                          380 cycles
 stuck lane to traffic resumed                   8 metaframes
 doorbell at the packer to its control word out  BurstMax / 8 + 1 words
@@ -66,8 +77,7 @@ doorbell at the packer to its control word out  BurstMax / 8 + 1 words
 The replay round trip runs from the error to the first replayed beat
 checked. At one error per 977 cycles, which is
 1e-6 errors per bit on 16 lanes, it costs about 14% of goodput against a 20%
-allowance. The unacknowledged limit of 160 beats covers the acknowledge
-round trip with margin.
+allowance.
 
 Throughput
 ----------

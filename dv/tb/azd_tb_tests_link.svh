@@ -1,9 +1,9 @@
 // flow-control loop as built and the pool headroom derived from it (doc/flow_control.rst), in
 // beats; a beat takes at most one row of a slice pool
-localparam int LoopCycles = 180;
-localparam int LoopHeld = 8;
-localparam int LoopCalendarLag = 24;
-localparam int LoopCalendarLoss = 24;
+localparam int LoopCycles = 176;
+localparam int LoopHeld = 12;
+localparam int LoopCalendarLag = 8;
+localparam int LoopCalendarLoss = 12;
 
 function automatic int headroom_rows(int unack);
   int window;

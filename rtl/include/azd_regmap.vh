@@ -86,12 +86,12 @@ localparam integer AZD_PROTO_XOFF_LO = 0;
 localparam integer AZD_PROTO_XON_LO = 16;
 
 // reset values per build
-localparam integer AZD_POOL_XOFF_D2D = 194;
-localparam integer AZD_POOL_XON_D2D = 128;
+localparam integer AZD_POOL_XOFF_D2D = 312;
+localparam integer AZD_POOL_XON_D2D = 256;
 localparam integer AZD_POOL_XOFF_C2C = 314;
 localparam integer AZD_POOL_XON_C2C = 256;
-localparam integer AZD_PROTO_XOFF_D2D = 3104;
-localparam integer AZD_PROTO_XON_D2D = 2560;
+localparam integer AZD_PROTO_XOFF_D2D = 4064;
+localparam integer AZD_PROTO_XON_D2D = 3584;
 localparam integer AZD_CAL_TIMEOUT_D2D = 64;
 localparam integer AZD_CAL_TIMEOUT_C2C = 288;
 localparam integer AZD_RETRY_TIMEOUT_DEFAULT = 512;

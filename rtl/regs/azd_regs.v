@@ -94,11 +94,13 @@ module azd_regs (
   localparam [7:0] UNACK_RESET = AZD_UNACK_LIMIT_DEFAULT[7:0];
   localparam [TMO_W-1:0] RETRY_TMO_RESET = 16'd512;
   localparam [TMO_W-1:0] ACK_TMO_RESET = 16'd1024;
-  localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? 10'd194 : 10'd314;
-  localparam [POOL_W-1:0] POOL_XON_RESET = IS_D2D ? 10'd128 : 10'd256;
-  localparam [POOL_W-1:0] SHARE_RESET = 10'd24;
-  localparam [THR_W-1:0] PROTO_XOFF_RESET = IS_D2D ? 12'd3104 : 12'd0;
-  localparam [THR_W-1:0] PROTO_XON_RESET = IS_D2D ? 12'd2560 : 12'd0;
+  localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? AZD_POOL_XOFF_D2D[POOL_W-1:0] :
+      AZD_POOL_XOFF_C2C[POOL_W-1:0];
+  localparam [POOL_W-1:0] POOL_XON_RESET = IS_D2D ? AZD_POOL_XON_D2D[POOL_W-1:0] :
+      AZD_POOL_XON_C2C[POOL_W-1:0];
+  localparam [POOL_W-1:0] SHARE_RESET = AZD_SHARE_LIMIT_DEFAULT[POOL_W-1:0];
+  localparam [THR_W-1:0] PROTO_XOFF_RESET = IS_D2D ? AZD_PROTO_XOFF_D2D[THR_W-1:0] : 12'd0;
+  localparam [THR_W-1:0] PROTO_XON_RESET = IS_D2D ? AZD_PROTO_XON_D2D[THR_W-1:0] : 12'd0;
   localparam [TMO_W-1:0] CAL_TMO_RESET = IS_D2D ? 16'd64 : 16'd288;
   localparam [Q_W-1:0] QUANTUM_RESET = 12'd256;
   localparam [BUILD_LANES_W-1:0] BUILD_LANES =

@@ -79,8 +79,8 @@ module tb;
     end
     if (req_words >= proto_xoff) m_req_off = 1;
     else if (req_words < proto_xon) m_req_off = 0;
-    if (msg_words >= 96) m_msg_off = 1;
-    else if (msg_words < 64) m_msg_off = 0;
+    if (msg_words >= 224) m_msg_off = 1;
+    else if (msg_words < 160) m_msg_off = 0;
     for (int b = 0; b < 2; b++) begin
       e = 0;
       for (int c = 0; c < 64; c++)

@@ -31,9 +31,11 @@ eight lanes with out-of-band flow control and no replay.
 - In-band calendar flow control with the reset-calendar rule and a calendar
   age limit.
 - Go-back-N replay with a 256-beat replay buffer, sequence numbers and
-  acknowledges in the control words, link beats for retry requests.
+  acknowledges in the control words, the beat's sequence number folded into
+  every burst and idle word's CRC24, link beats for retry requests.
 - Per-slice reassembly pools that forward each committed burst at once.
-- APB registers, 22 event counters and an interrupt.
+- APB registers, 22 event counters (packet counters count up to three
+  packets per cycle) and an interrupt.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/index.rst`. The port and register reference is `doc/interface.rst`. The
@@ -84,6 +86,8 @@ directions.
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 92.1% of error-free | 80% | `make test` (top_error_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
+| D2D flow-control loop, 32 blocks of skew both ways | 172 cycles | 176 used for the thresholds | `make test` (top_fc_loop) |
+| rows gained by a stalled slice after its XOFF | 157 | headroom 200 | `make test` (top_fc_loop) |
 
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
@@ -121,20 +125,17 @@ fails, with its reason.
   packer, more than the one BurstMax of the plan (measured in the
   `tx_sched` bench; the doorbell unit itself is absent).
 - The stamp, lane transmitter, parser, commit stage and reassembly exceed
-  their latency budgets (doc/pipeline.rst). The D2D flow-control loop is
-  about 170 cycles against the 150 used for the pool thresholds; the commit
-  guard keeps the pools from overflowing meanwhile.
-- The deskew unit aligns unambiguously only for metaframes of 72 blocks or
-  more; 64 to 70 work in the tests by timing, not by construction.
-- The sequence number travels in idle words only, so a row lost without a
-  CRC24 error while the link is healthy would not be noticed. The lane layer
-  never drops a row silently, which the design relies on.
+  their latency budgets (doc/pipeline.rst). The thresholds are derived from
+  the measured loop instead. The acknowledge round trip at full skew is 158
+  beats against the unacknowledged limit of 160.
+- More than one reverse-direction error inside one flow-control loop can
+  delay the calendar beyond the headroom; the commit guard covers that case
+  with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
-- After a replay one stalled channel can take its slice past POOL_THRESH.XOFF
-  until its sink resumes.
-- Counters 19 to 21 count cycles, so two packets in one cycle count once.
 - The packer is 162,000 cells in standalone synthesis.
-- Mutant M02 is waived: its equivalence proof did not finish. Mutants M21
-  (commit stage) and M25 (scheduler) survive every test of their benches and
-  have neither a killing test nor a proof yet (dv/mutants.tsv).
+- Mutants M21 (commit stage) and M25 (scheduler) survive every test of their
+  benches and have neither a killing test nor a proof yet (dv/mutants.tsv).
+  M21 sets the tail bits of an entry whose segments are all invalid, and
+  M25 starts the scheduler in a visit of slot 0 that ends in the first
+  cycle after reset. Neither has a proof.
