@@ -222,5 +222,6 @@ A covering test marked as not yet written is in the plan of
      - With 32 blocks of skew in both directions the acknowledge round trip
        comes close to the unacknowledged limit of 160 beats.
      - throughput
-     - @WINDOW@
+     - None at the reset limit: the round trip measured 158 beats against
+       160, and the margin is listed as a known issue.
      - top_fc_loop (most beats unacknowledged)

@@ -461,12 +461,12 @@ RETRY_TIMEOUT       15:0     512          cycles before a retry request is
                                           repeated
 ACK_TIMEOUT         15:0     1024         cycles without acknowledge progress
                                           before a replay from the oldest beat
-POOL_THRESH.XOFF    9:0      194 / 314    rows held at which a slice goes XOFF
-POOL_THRESH.XON     25:16    128 / 256    rows held below which it returns XON
+POOL_THRESH.XOFF    9:0      312 / 314    rows held at which a slice goes XOFF
+POOL_THRESH.XON     25:16    256 / 256    rows held below which it returns XON
 SHARE_LIMIT         9:0      24           row references one channel may hold
                                           in its slice pool
-PROTO_THRESH.XOFF   11:0     3104 / 0     AXI request buffer XOFF, words
-PROTO_THRESH.XON    27:16    2560 / 0     AXI request buffer XON, words
+PROTO_THRESH.XOFF   11:0     4064 / 0     AXI request buffer XOFF, words
+PROTO_THRESH.XON    27:16    3584 / 0     AXI request buffer XON, words
 CAL_TIMEOUT         15:0     64 / 288     cycles without a good calendar round
                                           before forced XOFF
 QUANTUM[c]          11:0     256          quantum of channel ``c`` in bytes,
