@@ -431,8 +431,9 @@ irq           1     out  0            interrupt, level, active high
 
 Every access completes in its first access-phase cycle. PSLVERR is 1 for an
 access to an address not in the map, for an address with ``paddr[1:0]``
-nonzero, and for any access whose access phase falls while the core is in
-reset. Such an access has no effect and reads 0. A write to a read-only
+nonzero, for a write of a metaframe length below 72, and for any access whose
+access phase falls while the core is in reset. Such an access has no effect
+and reads 0. A write to a read-only
 register is ignored without an error, except that a write to a counter
 clears it. An access in the first cycle after reset is served normally and
 sees the reset values.
@@ -486,19 +487,19 @@ BURST.MAX           5:0      32           BurstMax in words: 8, 16, 24 or 32
 BURST.SHORT         13:8     8            BurstShort in words, 8 to BURST.MAX
 BURST.MIN           21:16    8            BurstMin in words, a multiple of 4,
                                           BURST.SHORT to BURST.MAX / 2
-METAFRAME.LENGTH    13:0     2048         blocks per metaframe, even, 64 to
-                                          8192
+METAFRAME.LENGTH    13:0     2048         blocks per metaframe, even, 72 to
+                                          8192; a write below 72 is refused
 RETRY.UNACK_LIMIT   7:0      160          unacknowledged beats, 1 to 255
 RETRY_TIMEOUT       15:0     512          cycles before a retry request is
                                           repeated
 ACK_TIMEOUT         15:0     1024         cycles without acknowledge progress
                                           before a replay from the oldest beat
-POOL_THRESH.XOFF    9:0      194 / 314    rows held at which a slice goes XOFF
-POOL_THRESH.XON     25:16    128 / 256    rows held below which it returns XON
+POOL_THRESH.XOFF    9:0      312 / 314    rows held at which a slice goes XOFF
+POOL_THRESH.XON     25:16    256 / 256    rows held below which it returns XON
 SHARE_LIMIT         9:0      24           row references one channel may hold
                                           in its slice pool
-PROTO_THRESH.XOFF   11:0     3104 / 0     AXI request buffer XOFF, words
-PROTO_THRESH.XON    27:16    2560 / 0     AXI request buffer XON, words
+PROTO_THRESH.XOFF   11:0     4064 / 0     AXI request buffer XOFF, words
+PROTO_THRESH.XON    27:16    3584 / 0     AXI request buffer XON, words
 CAL_TIMEOUT         15:0     64 / 288     cycles without a good calendar round
                                           before forced XOFF
 QUANTUM[c]          11:0     256          quantum of channel ``c`` in bytes,
@@ -515,6 +516,10 @@ Writes to configuration take effect as follows:
 * BURST, CTRL.BURST_MIN_EN and QUANTUM apply from the next burst boundary of
   each channel. A burst already sized keeps the values it was sized with.
 * Thresholds, SHARE_LIMIT and timeouts apply from the cycle after the write.
+* A write to METAFRAME whose bits 13:1 give a length below 72 ends with
+  PSLVERR and leaves the register unchanged. The minimum is the shortest
+  metaframe that the deskew unit aligns unambiguously for 32 blocks of skew
+  (:doc:`link_format`).
 * METAFRAME.LENGTH and RETRY.UNACK_LIMIT read back what was written at once,
   but the link uses the values they held when CTRL.LINK_EN was last 0 or
   when reset ended. Both sides must use the same metaframe length.
@@ -556,11 +561,13 @@ C2C.
 Counters
 ~~~~~~~~
 
-Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits, saturates at all ones
-and counts the cycles in which its event occurs. For a per-lane event a cycle
-counts once however many lanes report it. A write of any value clears a
-counter. If its event occurs in the cycle of the clearing write, the counter
-reads 1 afterwards, so no event is lost. Every counter resets to 0.
+Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits and saturates at all
+ones. Counters 0 to 18 count the cycles in which their event occurs, and for
+a per-lane event a cycle counts once however many lanes report it. Counters
+19 to 21 count packets: each adds the number of ports that report the event
+in a cycle, up to three. A write of any value clears a counter. If events
+occur in the cycle of the clearing write, the counter reads their number
+afterwards, so no event is lost. Every counter resets to 0.
 
 ===  ===================  ======================================================
 n    Counter              Event
@@ -591,8 +598,8 @@ n    Counter              Event
 21   ERR_PKTS             a packet left an egress port with TUSER set
 ===  ===================  ======================================================
 
-Counters 19 to 21 count the cycles in which either port of the direction
-reports the event, so two packets in one cycle count once.
+Two packets that end in one cycle on ``m0_axis`` and ``m1_axis`` (or are
+accepted in one cycle on ``s0_axis`` and ``s1_axis``) add 2.
 
 Interrupts
 ~~~~~~~~~~

@@ -42,6 +42,7 @@ module azd_regs (
     rs_pool_used,
     fc_xon,
     cnt_ev,
+    cnt_pkt,
     int_ev
 );
 
@@ -85,16 +86,21 @@ module azd_regs (
   localparam integer XON2_W = AZD_CHANNELS - 2 * DW;
   // counters 0 to 18 are error events and raise the counter interrupt
   localparam integer ERR_COUNTERS = AZD_CNT_RX_PKTS;
+  // counters 19 to 21 count packets, up to three in one cycle
+  localparam integer PKT_COUNTERS = AZD_COUNTERS - AZD_CNT_RX_PKTS;
+  localparam integer PKT_EV_W = 2;
 
   // reset values per build
   localparam [7:0] UNACK_RESET = AZD_UNACK_LIMIT_DEFAULT[7:0];
   localparam [TMO_W-1:0] RETRY_TMO_RESET = 16'd512;
   localparam [TMO_W-1:0] ACK_TMO_RESET = 16'd1024;
-  localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? 10'd194 : 10'd314;
-  localparam [POOL_W-1:0] POOL_XON_RESET = IS_D2D ? 10'd128 : 10'd256;
-  localparam [POOL_W-1:0] SHARE_RESET = 10'd24;
-  localparam [THR_W-1:0] PROTO_XOFF_RESET = IS_D2D ? 12'd3104 : 12'd0;
-  localparam [THR_W-1:0] PROTO_XON_RESET = IS_D2D ? 12'd2560 : 12'd0;
+  localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? AZD_POOL_XOFF_D2D[POOL_W-1:0] :
+      AZD_POOL_XOFF_C2C[POOL_W-1:0];
+  localparam [POOL_W-1:0] POOL_XON_RESET = IS_D2D ? AZD_POOL_XON_D2D[POOL_W-1:0] :
+      AZD_POOL_XON_C2C[POOL_W-1:0];
+  localparam [POOL_W-1:0] SHARE_RESET = AZD_SHARE_LIMIT_DEFAULT[POOL_W-1:0];
+  localparam [THR_W-1:0] PROTO_XOFF_RESET = IS_D2D ? AZD_PROTO_XOFF_D2D[THR_W-1:0] : 12'd0;
+  localparam [THR_W-1:0] PROTO_XON_RESET = IS_D2D ? AZD_PROTO_XON_D2D[THR_W-1:0] : 12'd0;
   localparam [TMO_W-1:0] CAL_TMO_RESET = IS_D2D ? 16'd64 : 16'd288;
   localparam [Q_W-1:0] QUANTUM_RESET = 12'd256;
   localparam [BUILD_LANES_W-1:0] BUILD_LANES =
@@ -147,7 +153,8 @@ module azd_regs (
   input wire [AZD_LANES_MAX-1:0] lrx_mf_lock;
   input wire [AZD_SLICES*POOL_W-1:0] rs_pool_used;
   input wire [AZD_CHANNELS-1:0] fc_xon;
-  input wire [AZD_COUNTERS-1:0] cnt_ev;
+  input wire [ERR_COUNTERS-1:0] cnt_ev;
+  input wire [PKT_COUNTERS*PKT_EV_W-1:0] cnt_pkt;
   input wire [AZD_INT_SOURCES-1:0] int_ev;
 
   reg [Q_W-1:0] reg_q[0:AZD_CHANNELS-1];
@@ -174,9 +181,14 @@ module azd_regs (
   // every access completes in its first access cycle, and fails in reset
   assign pready = 1'b1;
   assign reg_access = psel & penable;
-  assign pslverr = reg_access & (reg_rd_err | ~rst_n);
+  // the deskew tells metaframes apart by timing only above the minimum length
+  wire [AZD_MF_LEN_W-1:0] reg_mf_even = {pwdata[AZD_MF_LEN_W-1:1], 1'b0};
+  wire reg_wr_err = pwrite && (paddr == AZD_REG_METAFRAME) &&
+      (reg_mf_even < AZD_MF_LEN_REG_MIN[AZD_MF_LEN_W-1:0]);
+
+  assign pslverr = reg_access & (reg_rd_err | reg_wr_err | ~rst_n);
   assign prdata = (reg_access & ~reg_rd_err & rst_n) ? reg_rd : {DW{1'b0}};
-  assign reg_wr = reg_access & pwrite & ~reg_rd_err;
+  assign reg_wr = reg_access & pwrite & ~reg_rd_err & ~reg_wr_err;
 
   // counter and quantum windows
   assign reg_cnt_off = paddr - AZD_REG_CNT_BASE;
@@ -331,14 +343,27 @@ module azd_regs (
     end
   end
 
+  reg [PKT_EV_W-1:0] reg_cnt_inc;
+  reg [DW:0] reg_cnt_sum;
+  reg [DW-1:0] reg_cnt_nx[0:AZD_COUNTERS-1];
+
+  always @* begin
+    for (i = 0; i < AZD_COUNTERS; i = i + 1) begin
+      if (i >= ERR_COUNTERS)
+        reg_cnt_inc = cnt_pkt[((i>=ERR_COUNTERS)?i-ERR_COUNTERS : 0)*PKT_EV_W+:PKT_EV_W];
+      else reg_cnt_inc = {{(PKT_EV_W - 1) {1'b0}}, cnt_ev[(i<ERR_COUNTERS)?i : 0]};
+      reg_cnt_sum = {1'b0, reg_cnt[i]} + {{(DW + 1 - PKT_EV_W) {1'b0}}, reg_cnt_inc};
+      if (reg_cnt_clr[i]) reg_cnt_nx[i] = {{(DW - PKT_EV_W) {1'b0}}, reg_cnt_inc};
+      else if (reg_cnt_sum[DW]) reg_cnt_nx[i] = CNT_MAX;
+      else reg_cnt_nx[i] = reg_cnt_sum[DW-1:0];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < AZD_COUNTERS; i = i + 1) reg_cnt[i] <= {DW{1'b0}};
     end else begin
-      for (i = 0; i < AZD_COUNTERS; i = i + 1) begin
-        if (reg_cnt_clr[i]) reg_cnt[i] <= {{(DW - 1) {1'b0}}, cnt_ev[i]};
-        else if (cnt_ev[i] && (reg_cnt[i] != CNT_MAX)) reg_cnt[i] <= reg_cnt[i] + 1'b1;
-      end
+      for (i = 0; i < AZD_COUNTERS; i = i + 1) reg_cnt[i] <= reg_cnt_nx[i];
     end
   end
 

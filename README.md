@@ -31,9 +31,11 @@ eight lanes with out-of-band flow control and no replay.
 - In-band calendar flow control with the reset-calendar rule and a calendar
   age limit.
 - Go-back-N replay with a 256-beat replay buffer, sequence numbers and
-  acknowledges in the control words, link beats for retry requests.
+  acknowledges in the control words, the beat's sequence number folded into
+  every burst and idle word's CRC24, link beats for retry requests.
 - Per-slice reassembly pools that forward each committed burst at once.
-- APB registers, 22 event counters and an interrupt.
+- APB registers, 22 event counters (packet counters count up to three
+  packets per cycle) and an interrupt.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/index.rst`. The port and register reference is `doc/interface.rst`. The
@@ -101,6 +103,9 @@ always ready, presents 16-beat writes at 0.942 W beats per cycle
 (cpl_write_rate) and returns 16-beat reads at 1.0 R beat per cycle
 (cpl_read_rate). A write costs one cycle for its header and address, so
 this is 16 of every 17 cycles.
+| one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
+| D2D flow-control loop, 32 blocks of skew both ways | 172 cycles | 176 used for the thresholds | `make test` (top_fc_loop) |
+| rows gained by a stalled slice after its XOFF | 157 | headroom 200 | `make test` (top_fc_loop) |
 
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound and the disparity bound. The
@@ -149,14 +154,12 @@ fails, with its reason.
   sent and up to 48 words the packer holds ahead of it, BurstMax/8 + 48
   words in all, against the one BurstMax of the plan.
 - The stamp, lane transmitter, parser, commit stage and reassembly exceed
-  their latency budgets (doc/pipeline.rst). The D2D flow-control loop is
-  about 170 cycles against the 150 used for the pool thresholds; the commit
-  guard keeps the pools from overflowing meanwhile.
-- The deskew unit aligns unambiguously only for metaframes of 72 blocks or
-  more; 64 to 70 work in the tests by timing, not by construction.
-- The sequence number travels in idle words only, so a row lost without a
-  CRC24 error while the link is healthy would not be noticed. The lane layer
-  never drops a row silently, which the design relies on.
+  their latency budgets (doc/pipeline.rst). The thresholds are derived from
+  the measured loop instead. The acknowledge round trip at full skew is 158
+  beats against the unacknowledged limit of 160.
+- More than one reverse-direction error inside one flow-control loop can
+  delay the calendar beyond the headroom; the commit guard covers that case
+  with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
 - After a replay one stalled channel can take its slice past POOL_THRESH.XOFF
@@ -165,3 +168,9 @@ fails, with its reason.
 - Mutant M02 is waived: its equivalence proof did not finish. Mutants M21
   (commit stage) and M25 (scheduler) survive every test of their benches and
   have neither a killing test nor a proof yet (dv/mutants.tsv).
+- The packer is 162,000 cells in standalone synthesis.
+- Mutants M21 (commit stage) and M25 (scheduler) survive every test of their
+  benches and have neither a killing test nor a proof yet (dv/mutants.tsv).
+  M21 sets the tail bits of an entry whose segments are all invalid, and
+  M25 starts the scheduler in a visit of slot 0 that ends in the first
+  cycle after reset. Neither has a proof.
