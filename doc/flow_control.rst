@@ -194,8 +194,9 @@ Commit guard
 The commit stage never writes a beat that a buffer cannot take. In D2D it
 discards the beat and everything after the commit point and asks for a
 replay, as for a receive error. This counts POOL_GUARD but not as a failed
-attempt toward a retrain. In C2C the beat is dropped and every open packet
-is closed with the error flag. With the thresholds above the guard never
+attempt toward a retrain. In C2C the beat is dropped, every open packet is
+closed with the error flag and the next packet to end on every channel is
+flagged. With the thresholds above the guard never
 acts, and the testbench expects the POOL_GUARD counter to stay zero.
 
 Out-of-band calendar
@@ -207,10 +208,11 @@ checks the CRC4 of each round, and passes each good calendar into the core
 clock through a handshake synchronizer. The transmitter's ``fc_xon`` takes
 the new states when they arrive.
 
-A round that fails CRC4, or a period of more than one round without FC_SYNC,
-forces every channel to XOFF until a good calendar arrives, and counts
-OOB_CRC4. A stopped FC_CLK delivers no calendar at all, and the calendar age
-rule forces XOFF after CAL_TIMEOUT cycles.
+A round that fails CRC4, or whose FC_SYNC is missing or out of place, forces
+every channel to XOFF until a good calendar arrives, and counts OOB_CRC4. The
+receiver's rules and the crossing delays are given in :doc:`interface`. A
+stopped FC_CLK delivers no calendar at all, and the calendar age rule forces
+XOFF after CAL_TIMEOUT cycles.
 
 AXI response reservation
 ------------------------

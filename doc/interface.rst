@@ -377,6 +377,38 @@ order. FC_SYNC is 1 in both halves of period 0 and 0 in every other period.
 Rounds follow each other without gaps. The CRC4 is defined in
 :doc:`link_format`.
 
+The transmitter takes the 64 states of a round from the core at the start of
+its period 0 and keeps them for the whole round. The core's states reach the
+``fc_clk`` domain through a handshake, so the states sent are at most eight
+``fc_clk`` periods older than the start of the round. While the core is in
+reset every state sent is XOFF. While ``fc_clk`` is in reset FC_DATA and
+FC_SYNC are 0, and the first round after the reset starts with the first
+period after it.
+
+The receiver checks each period against its round count:
+
+* After its own reset, and after a failure that leaves it without a round,
+  the receiver searches. A period with FC_SYNC 1 in both halves starts a
+  round, and nothing is reported while searching.
+* In a round, FC_SYNC must be 1 in both halves of period 0 and 0 in both
+  halves of periods 1 to 33.
+* FC_SYNC 1 in both halves of a period other than period 0 is out of place.
+  The round is a failure, and a new round starts at that period.
+* FC_SYNC 0 in either half of the period where period 0 is due is missing,
+  and FC_SYNC 1 in one half only of any period is out of place. The round is
+  a failure and the receiver searches.
+* A round whose FC_SYNC was in place is good when its CRC4 matches, and a
+  failure otherwise.
+
+A good round is handed to the core, where it sets the transmit XON state of
+channels 0 to 63 at most 3 periods of ``fc_rx_clk`` and 8 core cycles after
+the rising edge that ends its period 33. Each failure reaches the core within
+the same bound, counts OOB_CRC4 once and holds every packet channel at XOFF
+until a good round has reached the core. The assertion of ``fc_rx_rst_n``
+counts as one failure, and no round is accepted while it is asserted. The
+calendar age rule of :doc:`flow_control` applies as well, so a stopped
+``fc_rx_clk`` forces XOFF after CAL_TIMEOUT cycles.
+
 Registers
 ---------
 

@@ -136,7 +136,18 @@ adopts a new map, which covers a receiver that switches one boundary late.
 
 The map widens again only on a retrain requested through CTRL.RETRAIN. A
 lane that fails in an 8-lane map leads to a retrain, which chooses a new
-8-lane map or ends in FAIL. In C2C a lane failure leads to FAIL.
+8-lane map or ends in FAIL.
+
+C2C has only the eight lanes of its build and no degrade. A lane that becomes
+unhealthy in UP starts a retrain on the same eight lanes. The receiver stops
+committing as soon as the link leaves UP, closes every open packet with the
+error flag and flags the next packet to end on every channel, since whole
+packets can be lost while the link is down. When LOCK ends with all eight
+lanes healthy the link comes back through DESKEW and EXCHANGE. Otherwise the
+side enters FAIL, sets LINK_STATUS.LINK_FAIL and raises the LINK_FAIL
+interrupt, and it leaves FAIL for LOCK once all eight lanes are healthy
+again. The flow control holds every channel at XOFF while the link is not
+up, so only the bursts already past the XOFF gate are lost.
 
 Retrain
 -------
@@ -193,19 +204,30 @@ replay. The calendar bits of the failing word are ignored until the next
 good word with the reset-calendar bit set.
 
 In C2C a beat error is handled as follows, so that every packet that differs
-from what was sent carries the error flag:
+from what was sent carries the error flag, and every packet that is lost is
+followed by a flagged packet on its channel:
 
-* Data after the last good burst or idle word is discarded, and every open
+* The words of the beat from the first error on are discarded, and every open
   packet on every channel is closed with the error flag.
-* The data covered by the next good burst or idle word is delivered to the
-  channel named in that word's acknowledge field, in a packet that carries
-  the error flag. When the field is 0 there is no such data.
+* Every good burst word among the discarded words names a channel, and so
+  does the acknowledge field of every good burst or idle word among them. The
+  next packet to end on each channel named is flagged.
+* After the error, the data before the first good burst or idle word is
+  discarded, and the next packet to end on the channel named in that word's
+  acknowledge field is flagged. When the field is 0 no channel is named.
+* Two errors with no good burst or idle word between them flag the next
+  packet to end on every channel, because the burst opened by the first
+  cannot be named.
 * After that, a burst without SOP on a channel with no open packet starts a
   packet that carries the error flag, and a burst with SOP on a channel with
   an open packet first closes that packet with the error flag.
 
-The second rule covers a damaged burst word whose whole packet follows it,
-which would otherwise vanish without a flag. Skip words are removed and
+An error is any word that fails CRC24, has an unknown form or bad framing
+bits, data between an idle word and the next burst word, and a third burst
+word in one beat. The acknowledge rules cover a damaged burst word whose
+whole packet follows it, which would otherwise vanish without a flag. A beat
+that the commit guard refuses is handled as an error that names every
+channel. Skip words are removed and
 counted by SKIP_DROP, and they are not errors.
 
 Reset of one domain
@@ -225,9 +247,10 @@ core, C2C        As in D2D. The out-of-band transmitter keeps running and sends
                  sees no FC_SYNC, forces every channel to XOFF and counts
                  OOB_CRC4. The first good round after the reset restores the
                  states. No data is lost, and the lanes are not affected.
-``fc_rx_clk``    No calendar reaches the core, and the calendar age forces every
-                 channel to XOFF after CAL_TIMEOUT cycles. The first good round
-                 after the reset restores the states. No data is lost.
+``fc_rx_clk``    The core sees the reset through a synchronizer, counts one
+                 OOB_CRC4 and forces every channel to XOFF. The receiver
+                 searches for FC_SYNC after the reset, and the first good round
+                 restores the states. No data is lost.
 ===============  ===============================================================
 
 A side whose core is reset loses everything it held. What its far side does
