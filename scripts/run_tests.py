@@ -20,14 +20,15 @@ VERILATOR = [
 
 
 def benches(selected):
-    """Yield (name, folder, list file) for every bench that has a test list."""
+    """Yield (name, file list, test list) for every bench that has a test list."""
     found = []
-    top_list = ROOT / "dv" / "tests.txt"
-    if top_list.exists():
-        found.append(("top", ROOT / "dv" / "tb", top_list))
+    top = ROOT / "dv" / "tb"
+    for name, flist, tests in (("top", "tb.f", "tests.txt"), ("top_c2c", "tb_c2c.f", "tests_c2c.txt")):
+        if (ROOT / "dv" / tests).exists():
+            found.append((name, top / flist, ROOT / "dv" / tests))
     for folder in sorted((ROOT / "dv" / "unit").glob("*")):
         if (folder / "tests.txt").exists():
-            found.append((folder.name, folder, folder / "tests.txt"))
+            found.append((folder.name, folder / "tb.f", folder / "tests.txt"))
     return [b for b in found if not selected or b[0] in selected]
 
 
@@ -44,10 +45,10 @@ def read_runs(list_file):
     return runs
 
 
-def compile_bench(name, folder, jobs):
+def compile_bench(name, flist, jobs):
     out = BUILD / name
     out.mkdir(parents=True, exist_ok=True)
-    cmd = VERILATOR + ["-j", str(jobs), "-f", str(folder / "tb.f"), "-Mdir", str(out)]
+    cmd = VERILATOR + ["-j", str(jobs), "-f", str(flist), "-Mdir", str(out)]
     log = out / "compile.log"
     with log.open("w") as handle:
         code = subprocess.call(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)

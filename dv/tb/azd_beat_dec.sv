@@ -43,6 +43,10 @@ module azd_beat_dec
   bit burst_sop;
   int burst_words;
 
+  // in the C2C build calendar bits are 0, link words never appear and the acknowledge field names the
+  // channel of the burst that the word closes
+  bit c2c_fields;
+
   // calendar
   int chunk;
   bit calendar[AZD_CAL_ENTRIES];
@@ -63,6 +67,7 @@ module azd_beat_dec
   initial begin
     record = 0;
     quiet = 0;
+    c2c_fields = 0;
     burst_short_words = AZD_BURST_SHORT_DEFAULT;
     burst_max_words = AZD_BURST_MAX_DEFAULT;
     burst_min_words = AZD_BURST_MIN_DEFAULT;
@@ -207,6 +212,18 @@ module azd_beat_dec
     end
   endfunction
 
+  function automatic void c2c_word(bit [2:0] kind, bit [63:0] word);
+    bit [7:0] ack;
+    ack = burst_open ? {1'b1, 7'(burst_channel)} : 8'h00;
+    if (word[AZD_CW_RSTCAL:AZD_CW_CAL_LO] != '0)
+      fail($sformatf("control word %h carries calendar bits in the C2C build", word));
+    if (tracking && word[AZD_CW_ACK_HI:AZD_CW_ACK_LO] != ack)
+      fail($sformatf("control word %h: acknowledge field %h, the closed burst gives %h", word,
+                     word[AZD_CW_ACK_HI:AZD_CW_ACK_LO], ack));
+    if (kind == AZD_CW_IDLE && word[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO] != '0)
+      fail($sformatf("idle word %h with a sequence field in the C2C build", word));
+  endfunction
+
   function automatic void control_word(bit [63:0] word);
     bit [ 2:0] kind;
     bit [23:0] expected;
@@ -219,6 +236,7 @@ module azd_beat_dec
 
     // link words are transparent to the accumulation
     if (kind == AZD_CW_LINK) begin
+      if (c2c_fields) fail($sformatf("link word %h in the C2C build", word));
       if (!ltype_known(word[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO]))
         fail($sformatf("unknown link type %h", word[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO]));
       link_types[word[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO]]++;
@@ -254,7 +272,8 @@ module azd_beat_dec
         crc_errors++;
         fail($sformatf("control word %h CRC24, expected %h", word, expected));
       end
-      calendar_word(word);
+      if (c2c_fields) c2c_word(kind, word);
+      else calendar_word(word);
     end
     accumulator = AZD_CRC24_INIT;
     accumulator_valid = 1;

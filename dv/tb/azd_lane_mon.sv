@@ -10,8 +10,8 @@ module azd_lane_mon
     input logic [LANES*64-1:0] data,
     output logic row_restart,
     output logic row_valid,
-    output logic [LANES*64-1:0] row_data,
-    output logic [LANES-1:0] row_ctrl
+    output logic [AZD_BEAT_W-1:0] row_data,
+    output logic [AZD_BEAT_WORDS-1:0] row_ctrl
 );
 
 
@@ -62,13 +62,15 @@ module azd_lane_mon
   // lane map: the metaframe after a diagnostic word with MAP_ECHO set is sent on the 8-lane map made of the
   // lowest eight lanes that the far receiver reports healthy
   localparam bit [63:0] UnusedLaneWord = 64'h8000_0000_0029_C245;
+  // an 8-lane build always sends two rows per beat on all of its lanes
+  localparam bit Fixed8 = LANES == AZD_BEAT_WORDS / 2;
   bit [15:0] peer_health;
   bit map8;
   bit map8_next;
   bit [LANES-1:0] map_lanes;
   bit half_row;
-  bit [LANES*64-1:0] half_data;
-  bit [LANES-1:0] half_ctrl;
+  bit [AZD_BEAT_W-1:0] half_data;
+  bit [AZD_BEAT_WORDS-1:0] half_ctrl;
   int map_changes;
 
   // row assembly
@@ -91,7 +93,7 @@ module azd_lane_mon
     aligned = 0;
     unaligned_cycles = 0;
     peer_health = '1;
-    map8 = 0;
+    map8 = Fixed8;
     map8_next = 0;
     map_lanes = '1;
     half_row = 0;
@@ -145,7 +147,7 @@ module azd_lane_mon
     for (int l = 0; l < LANES; l++) reset_lane(l);
     aligned = 0;
     unaligned_cycles = 0;
-    map8 = 0;
+    map8 = Fixed8;
     map8_next = 0;
     map_lanes = '1;
     half_row = 0;
@@ -153,7 +155,7 @@ module azd_lane_mon
 
   function automatic void switch_map();
     int count;
-    if (map8_next == map8) return;
+    if (Fixed8 || map8_next == map8) return;
     map8 = map8_next;
     map_changes++;
     half_row  = 0;
@@ -170,8 +172,8 @@ module azd_lane_mon
   endfunction
 
   // a row on the active lanes, two rows per beat on the 8-lane map
-  function automatic void map_row(output bit valid, output bit [LANES*64-1:0] beat,
-                                  output bit [LANES-1:0] beat_ctrl);
+  function automatic void map_row(output bit valid, output bit [AZD_BEAT_W-1:0] beat,
+                                  output bit [AZD_BEAT_WORDS-1:0] beat_ctrl);
     int logical;
     valid = 0;
     beat = '0;
@@ -184,7 +186,7 @@ module azd_lane_mon
       valid = 1;
       return;
     end
-    logical = half_row ? LANES / 2 : 0;
+    logical = half_row ? AZD_BEAT_WORDS / 2 : 0;
     for (int l = 0; l < LANES; l++) begin
       if (map_lanes[l]) begin
         half_data[logical*64+:64] = lane_word[l];
@@ -434,10 +436,11 @@ module azd_lane_mon
           aligned = 0;
         end else begin
           if (synced == LANES) switch_map();
+          if (synced == LANES && Fixed8) half_row = 0;
           if (emitted == LANES) begin
             bit valid;
-            bit [LANES*64-1:0] beat;
-            bit [LANES-1:0] beat_ctrl;
+            bit [AZD_BEAT_W-1:0] beat;
+            bit [AZD_BEAT_WORDS-1:0] beat_ctrl;
             map_row(valid, beat, beat_ctrl);
             if (valid) begin
               row_data  <= beat;

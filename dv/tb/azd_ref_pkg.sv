@@ -29,6 +29,21 @@ package azd_ref_pkg;
     // axi tunnel: far memory as written through the tunnel, and reads awaiting data
     bit [7:0] far_memory[Directions][longint unsigned];
 
+    // C2C error-flagged delivery: a flagged packet is a run of whole words of one packet sent on its channel,
+    // and a packet may go missing only when a flagged packet follows it on its channel; an empty flagged
+    // packet names no packet, so it covers whatever is missing before the next delivery
+    bit c2c;
+    bit flag_allowed[Directions];
+    int flagged_since_good[Directions][AZD_PKT_CHANNELS];
+    bit cover_pending[Directions][AZD_PKT_CHANNELS];
+    int flagged_on[Directions][AZD_PKT_CHANNELS];
+    int head_used[Directions][AZD_PKT_CHANNELS];
+    longint unsigned c2c_missing[Directions];
+    longint unsigned c2c_flagged_bytes[Directions];
+    longint unsigned c2c_flagged_whole[Directions];
+    longint unsigned c2c_flagged_empty[Directions];
+    localparam int C2cSearch = 24;
+
     function new();
       next_id = 1;
       shape_check = 0;
@@ -43,8 +58,20 @@ package azd_ref_pkg;
         delivered_bytes[d] = 0;
         flagged_packets[d] = 0;
         lost_packets[d] = 0;
-        for (int c = 0; c < AZD_PKT_CHANNELS; c++) shape_left[d][c] = 0;
+        for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+          shape_left[d][c] = 0;
+          flagged_since_good[d][c] = 0;
+          cover_pending[d][c] = 0;
+          flagged_on[d][c] = 0;
+          head_used[d][c] = 0;
+        end
+        flag_allowed[d] = 0;
+        c2c_missing[d] = 0;
+        c2c_flagged_bytes[d] = 0;
+        c2c_flagged_whole[d] = 0;
+        c2c_flagged_empty[d] = 0;
       end
+      c2c = 0;
     endfunction
 
     function void lane_burst(int dir, int channel, int words);
@@ -159,6 +186,10 @@ package azd_ref_pkg;
     function void deliver(int dir, int channel, azd_pkt got, bit flagged, longint unsigned now);
       azd_pkt head;
       cycle = now;
+      if (c2c) begin
+        deliver_c2c(dir, channel, got, flagged);
+        return;
+      end
       forever begin
         if (expected[dir][channel].size() == 0) begin
           fail($sformatf(
@@ -225,6 +256,155 @@ package azd_ref_pkg;
       end
     endfunction
 
+    // offset of part in whole at a word boundary from first on; a part that stops short of the packet's end
+    // holds whole words
+    function int fragment_at(azd_pkt part, azd_pkt whole, int first);
+      int n;
+      int i;
+      n = part.data.size();
+      for (int start = first; start + n <= whole.data.size(); start += 8) begin
+        if (start + n != whole.data.size() && n % 8 != 0) continue;
+        for (i = 0; i < n; i++) if (part.data[i] != whole.data[start+i]) break;
+        if (i == n) return start;
+      end
+      return -1;
+    endfunction
+
+    function string missing_text(int dir, int channel, int count);
+      string text;
+      text = "";
+      for (int k = 0; k < count; k++)
+      text = {text, $sformatf(" %s", describe(expected[dir][channel][k]))};
+      return text;
+    endfunction
+
+    // packets ahead of position k go missing; only lossable ones, or one already delivered in part, may go
+    // without a flagged packet after them
+    function void c2c_skip(int dir, int channel, int k, bit covered, string why);
+      for (int i = 0; i < k; i++)
+      if (!covered && !expected[dir][channel][i].lossable && !(i == 0 && head_used[dir][channel] != 0))
+        fail($sformatf(
+             "dir %0d channel %0d: packet %s missing with no flagged packet on its channel (%s)",
+             dir,
+             channel,
+             describe(
+                 expected[dir][channel][i]
+             ),
+             why
+             ));
+      for (int i = 0; i < k; i++) begin
+        if (expected[dir][channel][0].lossable) lost_packets[dir]++;
+        else c2c_missing[dir]++;
+        void'(expected[dir][channel].pop_front());
+        head_used[dir][channel] = 0;
+      end
+    endfunction
+
+    function void deliver_c2c(int dir, int channel, azd_pkt got, bit flagged);
+      int depth;
+      int found;
+      int offset;
+      bit any_lossable;
+      depth = expected[dir][channel].size() < C2cSearch ? expected[dir][channel].size() : C2cSearch;
+      any_lossable = 0;
+      for (int k = 0; k < depth; k++) any_lossable |= expected[dir][channel][k].lossable;
+
+      // an unflagged packet is exactly a packet sent on the channel, never one already delivered in part
+      if (!flagged) begin
+        found = -1;
+        for (int k = 0; k < depth && found < 0; k++)
+        if (same(got, expected[dir][channel][k])) found = k;
+        if (found < 0 || (found == 0 && head_used[dir][channel] != 0)) begin
+          if (depth == 0)
+            fail($sformatf(
+                 "dir %0d channel %0d: unflagged packet of %0d bytes with none expected",
+                 dir,
+                 channel,
+                 got.data.size()
+                 ));
+          else if (found == 0)
+            fail($sformatf(
+                 "dir %0d channel %0d: packet %s delivered whole after a flagged part of it",
+                 dir,
+                 channel,
+                 describe(
+                     expected[dir][channel][0]
+                 )
+                 ));
+          else
+            fail($sformatf(
+                 "dir %0d channel %0d: unflagged packet of %0d bytes matches no packet sent (head %s, first difference at byte %0d)",
+                 dir,
+                 channel,
+                 got.data.size(),
+                 describe(
+                     expected[dir][channel][0]
+                 ),
+                 first_difference(
+                     got, expected[dir][channel][0]
+                 )
+                 ));
+          if (depth != 0) begin
+            void'(expected[dir][channel].pop_front());
+            head_used[dir][channel] = 0;
+          end
+          return;
+        end
+        if (found > 0)
+          c2c_skip(dir, channel, found, cover_pending[dir][channel], $sformatf(
+                   "unflagged packet %s delivered after it", describe(expected[dir][channel][found])));
+        void'(expected[dir][channel].pop_front());
+        head_used[dir][channel] = 0;
+        flagged_since_good[dir][channel] = 0;
+        cover_pending[dir][channel] = 0;
+        delivered_packets[dir]++;
+        delivered_bytes[dir] += got.data.size();
+        return;
+      end
+
+      // a flagged packet: allowed only where errors are injected or packets may be lost
+      flagged_packets[dir]++;
+      flagged_since_good[dir][channel]++;
+      flagged_on[dir][channel]++;
+      c2c_flagged_bytes[dir] += got.data.size();
+      if (!flag_allowed[dir] && !any_lossable)
+        fail($sformatf(
+             "dir %0d channel %0d: flagged packet of %0d bytes where no error was injected",
+             dir,
+             channel,
+             got.data.size()
+             ));
+      if (got.data.size() == 0) begin
+        c2c_flagged_empty[dir]++;
+        cover_pending[dir][channel] = 1;
+        return;
+      end
+      found  = -1;
+      offset = -1;
+      for (int k = 0; k < depth && found < 0; k++) begin
+        offset = fragment_at(got, expected[dir][channel][k], k == 0 ? head_used[dir][channel] : 0);
+        if (offset >= 0) found = k;
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "dir %0d channel %0d: flagged packet of %0d bytes is no run of words of a packet sent on the channel (%0d waiting)",
+             dir,
+             channel,
+             got.data.size(),
+             depth
+             ));
+        return;
+      end
+      if (found > 0) c2c_skip(dir, channel, found, 1, "");
+      cover_pending[dir][channel] = 0;
+      if (offset == 0 && got.data.size() == expected[dir][channel][0].data.size())
+        c2c_flagged_whole[dir]++;
+      if (offset + got.data.size() >= expected[dir][channel][0].data.size()) begin
+        void'(expected[dir][channel].pop_front());
+        head_used[dir][channel] = 0;
+      end else head_used[dir][channel] = offset + got.data.size();
+    endfunction
+
     function int outstanding(int dir);
       int total = 0;
       for (int c = 0; c < AZD_PKT_CHANNELS; c++)
@@ -238,6 +418,7 @@ package azd_ref_pkg;
       for (int c = 0; c < AZD_PKT_CHANNELS; c++)
       foreach (expected[d][c][i]) begin
         if (expected[d][c][i].lossable) lost_packets[d]++;
+        else if (c2c && (cover_pending[d][c] || (i == 0 && head_used[d][c] != 0))) c2c_missing[d]++;
         else
           fail($sformatf(
                "dir %0d channel %0d: packet %s sent at cycle %0d never delivered",
@@ -263,6 +444,17 @@ package azd_ref_pkg;
           flagged_packets[d],
           lost_packets[d]
       );
+      if (c2c)
+        for (int d = 0; d < Directions; d++)
+        $display(
+            "scoreboard dir %0d C2C: %0d flagged packets (%0d bytes, %0d whole packets, %0d empty), %0d packets missing beside a flagged packet",
+            d,
+            flagged_packets[d],
+            c2c_flagged_bytes[d],
+            c2c_flagged_whole[d],
+            c2c_flagged_empty[d],
+            c2c_missing[d]
+        );
     endfunction
 
     // axi tunnel

@@ -878,7 +878,7 @@ initial begin
   void'($urandom(seed));
   refm = new();
   $display("test %s seed %0d metaframe %0d", test_name, seed, mf_len);
-  if (!(selected(
+  if (BUILD == AZD_BUILD_D2D && !(selected(
           "selftest_phy"
       ) || selected(
           "selftest_faults"

@@ -1,6 +1,17 @@
 -Irtl/include
 -Idv/tb
 -f rtl/d2d.f
+# modules of the other build, found by name, so that the bench elaborates either build
+-y rtl/align
+-y rtl/common
+-y rtl/fc
+-y rtl/lane
+-y rtl/link
+-y rtl/regs
+-y rtl/retry
+-y rtl/rx
+-y rtl/top
+-y rtl/tx
 rtl/checkers/azd_deskew_chk.sv
 rtl/checkers/azd_deskew_lane_chk.sv
 rtl/checkers/azd_lane_map_tx_chk.sv
@@ -22,5 +33,6 @@ dv/tb/azd_apb_master.sv
 dv/tb/azd_axi_master.sv
 dv/tb/azd_axi_slave.sv
 dv/tb/azd_db_model.sv
+dv/tb/azd_oob_model.sv
 dv/tb/azd_tb_side.sv
 dv/tb/tb.sv

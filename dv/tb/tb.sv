@@ -1,9 +1,11 @@
-module tb;
-
+module tb
   import azd_tb_pkg::*;
   import azd_ref_pkg::*;
+#(
+    parameter int BUILD = AZD_BUILD_D2D
+);
 
-  localparam int Lanes = AZD_LANES_D2D;
+  localparam int Lanes = BUILD == AZD_BUILD_C2C ? AZD_LANES_C2C : AZD_LANES_D2D;
   localparam int HalfPeriod = 1389;
 
   logic clk = 0;
@@ -21,27 +23,91 @@ module tb;
   logic [Lanes*64-1:0] gen_data;
   assign ab_in = gen_active ? gen_data : tx_a;
 
+  // out-of-band flow-control pins of the C2C build, each side's FC_CLK, FC_DATA and FC_SYNC to the other
+  logic fc_rst_n_a = 1;
+  logic fc_rst_n_b = 1;
+  logic fc_rx_rst_n_a = 1;
+  logic fc_rx_rst_n_b = 1;
+  logic fc_clk_a, fc_clk_b;
+  logic fc_tx_clk_a, fc_tx_data_a, fc_tx_sync_a;
+  logic fc_tx_clk_b, fc_tx_data_b, fc_tx_sync_b;
+  logic fc_rx_clk_a, fc_rx_data_a, fc_rx_sync_a;
+  logic fc_rx_clk_b, fc_rx_data_b, fc_rx_sync_b;
+
   azd_tb_side #(
-      .SIDE(0),
-      .NAME("a")
+      .SIDE (0),
+      .NAME ("a"),
+      .BUILD(BUILD)
   ) side_a (
       .clk(clk),
       .rst_n(rst_n_a),
       .phy_tx_data(tx_a),
       .phy_rx_data(rx_a),
-      .phy_rx_lock(lock_a)
+      .phy_rx_lock(lock_a),
+      .fc_clk(fc_clk_a),
+      .fc_rst_n(fc_rst_n_a),
+      .fc_rx_rst_n(fc_rx_rst_n_a),
+      .fc_tx_clk(fc_tx_clk_a),
+      .fc_tx_data(fc_tx_data_a),
+      .fc_tx_sync(fc_tx_sync_a),
+      .fc_rx_clk(fc_rx_clk_a),
+      .fc_rx_data(fc_rx_data_a),
+      .fc_rx_sync(fc_rx_sync_a)
   );
 
   azd_tb_side #(
-      .SIDE(1),
-      .NAME("b")
+      .SIDE (1),
+      .NAME ("b"),
+      .BUILD(BUILD)
   ) side_b (
       .clk(clk),
       .rst_n(rst_n_b),
       .phy_tx_data(tx_b),
       .phy_rx_data(rx_b),
-      .phy_rx_lock(lock_b)
+      .phy_rx_lock(lock_b),
+      .fc_clk(fc_clk_b),
+      .fc_rst_n(fc_rst_n_b),
+      .fc_rx_rst_n(fc_rx_rst_n_b),
+      .fc_tx_clk(fc_tx_clk_b),
+      .fc_tx_data(fc_tx_data_b),
+      .fc_tx_sync(fc_tx_sync_b),
+      .fc_rx_clk(fc_rx_clk_b),
+      .fc_rx_data(fc_rx_data_b),
+      .fc_rx_sync(fc_rx_sync_b)
   );
+
+  if (BUILD == AZD_BUILD_C2C) begin : g_oob
+    azd_oob_model #(
+        .NAME("oob")
+    ) oob (
+        .clk(clk),
+        .fc_rst_n_a(fc_rst_n_a),
+        .fc_rst_n_b(fc_rst_n_b),
+        .fc_clk_a(fc_clk_a),
+        .fc_clk_b(fc_clk_b),
+        .tx_clk_a(fc_tx_clk_a),
+        .tx_data_a(fc_tx_data_a),
+        .tx_sync_a(fc_tx_sync_a),
+        .tx_clk_b(fc_tx_clk_b),
+        .tx_data_b(fc_tx_data_b),
+        .tx_sync_b(fc_tx_sync_b),
+        .rx_clk_a(fc_rx_clk_a),
+        .rx_data_a(fc_rx_data_a),
+        .rx_sync_a(fc_rx_sync_a),
+        .rx_clk_b(fc_rx_clk_b),
+        .rx_data_b(fc_rx_data_b),
+        .rx_sync_b(fc_rx_sync_b)
+    );
+  end else begin : g_no_oob
+    assign fc_clk_a = 1'b0;
+    assign fc_clk_b = 1'b0;
+    assign fc_rx_clk_a = 1'b0;
+    assign fc_rx_data_a = 1'b0;
+    assign fc_rx_sync_a = 1'b0;
+    assign fc_rx_clk_b = 1'b0;
+    assign fc_rx_data_b = 1'b0;
+    assign fc_rx_sync_b = 1'b0;
+  end
 
   azd_phy_model #(
       .LANES(Lanes),
@@ -67,8 +133,8 @@ module tb;
   logic mon_ab_active, mon_ba_active;
   logic row_ab_valid, row_ba_valid;
   logic row_ab_restart, row_ba_restart;
-  logic [Lanes*64-1:0] row_ab_data, row_ba_data;
-  logic [Lanes-1:0] row_ab_ctrl, row_ba_ctrl;
+  logic [AZD_BEAT_W-1:0] row_ab_data, row_ba_data;
+  logic [AZD_BEAT_WORDS-1:0] row_ab_ctrl, row_ba_ctrl;
   assign mon_ab_active = gen_active || side_a.dut_active;
   assign mon_ba_active = side_b.dut_active;
 
@@ -143,8 +209,8 @@ module tb;
 
   // receive-side view of lanes a to b, after the impairments
   logic row_rx_valid;
-  logic [Lanes*64-1:0] row_rx_data;
-  logic [Lanes-1:0] row_rx_ctrl;
+  logic [AZD_BEAT_W-1:0] row_rx_data;
+  logic [AZD_BEAT_WORDS-1:0] row_rx_ctrl;
   azd_lane_mon #(
       .LANES (Lanes),
       .STRICT(0),
@@ -213,5 +279,6 @@ module tb;
   `include "azd_tb_checks.svh"
   `include "azd_tb_tasks.svh"
   `include "azd_tb_tests.svh"
+  `include "azd_tb_tests_c2c.svh"
 
 endmodule

@@ -1,0 +1,837 @@
+`ifdef AZD_TB_C2C
+if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
+
+  localparam real CorePeriod = 2.0 * HalfPeriod;
+  localparam int RoundPeriods = AZD_OOB_CAL_ENTRIES / 2 + 2;
+
+  // a good round or a failure reaches the scheduler within 3 far FC_CLK periods and 8 core cycles of the
+  // rising edge that ends it; one more cycle covers the sampling of this bench
+  int fc_bound[2];
+  longint unsigned round_cycles;
+
+  // link l carries side l's calendar to the scheduler of side 1 - l
+  bit hold_enable = 0;
+  bit hold_link_enable[2] = '{1, 1};
+  bit link_ok[2] = '{0, 0};
+  bit hold_active[2] = '{0, 0};
+  longint unsigned hold_since[2];
+  longint unsigned seen_bad[2] = '{0, 0};
+  longint unsigned seen_good[2] = '{0, 0};
+  longint unsigned follow_at[2] = '{0, 0};
+  bit [AZD_OOB_CAL_ENTRIES-1:0] follow_cal[2];
+  longint unsigned hold_cycles[2] = '{0, 0};
+  longint unsigned followed_rounds[2] = '{0, 0};
+  longint unsigned recoveries[2] = '{0, 0};
+  int oob_errors = 0;
+
+  // sender side: a slice pool at or above its XOFF threshold for a whole handshake sends that slice XOFF
+  longint unsigned above_since[2][AZD_SLICES];
+  longint unsigned seen_sent[2] = '{0, 0};
+  longint unsigned pool_rounds_checked = 0;
+
+  function automatic void oob_fail(string what);
+    oob_errors++;
+    tb_error($sformatf("out-of-band check cycle %0d: %s", cycle, what));
+  endfunction
+
+  function automatic void set_bounds();
+    real period;
+    for (int l = 0; l < 2; l++) begin
+      period = 11111.0 * (1.0 + real'((g_oob.oob.offset_ppm[l] < 0 ? -g_oob.oob.offset_ppm[l] :
+                                        g_oob.oob.offset_ppm[l]) + g_oob.oob.drift_ppm) * 1.0e-6);
+      fc_bound[l] = int'($ceil(3.0 * period / CorePeriod)) + 8 + 1;
+    end
+    round_cycles = longint'($ceil(real'(RoundPeriods) * 11111.0 / CorePeriod));
+  endfunction
+
+  always @(negedge clk) begin
+    int s;
+    if (hold_enable)
+      for (int l = 0; l < 2; l++) begin
+        s = 1 - l;
+        if (g_oob.oob.bad_rounds[l] != seen_bad[l]) begin
+          seen_bad[l] = g_oob.oob.bad_rounds[l];
+          if (!hold_active[l]) hold_since[l] = g_oob.oob.last_bad_end[l];
+          hold_active[l] = 1;
+          follow_at[l]   = 0;
+        end
+        if (g_oob.oob.good_rounds[l] != seen_good[l]) begin
+          seen_good[l] = g_oob.oob.good_rounds[l];
+          if (hold_active[l]) recoveries[l]++;
+          hold_active[l] = 0;
+          follow_at[l]   = g_oob.oob.last_good_end[l] + fc_bound[l];
+          follow_cal[l]  = g_oob.oob.good_cal[l];
+        end
+        if (!hold_link_enable[l] || !side_active(s)) continue;
+
+        // every channel XOFF from a failure until a good round
+        if (hold_active[l] && cycle >= hold_since[l] + fc_bound[l]) begin
+          hold_cycles[l]++;
+          if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != '0)
+            oob_fail($sformatf(
+                     "side %0d scheduler XON %h, no good round since the failure at cycle %0d",
+                     s,
+                     sched_xon[s][AZD_PKT_CHANNELS-1:0],
+                     hold_since[l]
+                     ));
+        end
+
+        // each good round sets the scheduler states within the bound
+        if (follow_at[l] != 0 && cycle >= follow_at[l]) begin
+          follow_at[l] = 0;
+          if (link_ok[s]) begin
+            followed_rounds[l]++;
+            if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != follow_cal[l])
+              oob_fail($sformatf(
+                       "side %0d scheduler XON %h, %0d cycles after a good round of %h",
+                       s,
+                       sched_xon[s][AZD_PKT_CHANNELS-1:0],
+                       fc_bound[l],
+                       follow_cal[l]
+                       ));
+          end
+        end
+      end
+
+    // rounds sent after a pool has stood at its threshold for eight fc_clk periods carry its slice XOFF
+    for (int side = 0; side < 2; side++) begin
+      for (int p = 0; p < AZD_SLICES; p++)
+      if (!side_active(side) || pool_used[side][p] < AZD_POOL_XOFF_C2C) above_since[side][p] = 0;
+      else if (above_since[side][p] == 0) above_since[side][p] = cycle;
+      if (g_oob.oob.sent_rounds[side] != seen_sent[side]) begin
+        seen_sent[side] = g_oob.oob.sent_rounds[side];
+        for (int p = 0; p < AZD_SLICES; p++)
+        if (above_since[side][p] != 0 && above_since[side][p] + round_cycles + 12 * 4 + 8 < cycle) begin
+          pool_rounds_checked++;
+          for (int c = p; c < AZD_PKT_CHANNELS; c += 2)
+          if (g_oob.oob.sent_cal[side][c])
+            oob_fail($sformatf(
+                     "side %0d sent channel %0d XON with pool %0d at %0d rows since cycle %0d",
+                     side,
+                     c,
+                     p,
+                     pool_used[side][p],
+                     above_since[side][p]
+                     ));
+        end
+      end
+    end
+  end
+
+  // start-up of every clock domain, asynchronous releases in random order
+
+  task automatic c2c_start();
+    refm.c2c = 1;
+    dec_ab.c2c_fields = 1;
+    dec_ba.c2c_fields = 1;
+    set_bounds();
+    for (int s = 0; s < 2; s++) for (int p = 0; p < AZD_SLICES; p++) above_since[s][p] = 0;
+    fork
+      power_on();
+      begin
+        #1;
+        fc_rst_n_a = 0;
+        fc_rst_n_b = 0;
+        fc_rx_rst_n_a = 0;
+        fc_rx_rst_n_b = 0;
+        repeat (6) @(posedge clk);
+        #(1 + $urandom_range(5000));
+        fc_rst_n_a = 1;
+        #(1 + $urandom_range(5000));
+        fc_rx_rst_n_b = 1;
+        #(1 + $urandom_range(5000));
+        fc_rst_n_b = 1;
+        #(1 + $urandom_range(5000));
+        fc_rx_rst_n_a = 1;
+      end
+    join
+  endtask
+
+  // start-up failures of the out-of-band receivers are not counted against a test
+  longint unsigned bad_base[2];
+  task automatic c2c_link_up();
+    link_up(40 * mf_len + 20000);
+    link_ok[0] = 1;
+    link_ok[1] = 1;
+    hold_enable = 1;
+    repeat (3 * round_cycles) @(posedge clk);
+    for (int s = 0; s < 2; s++) begin
+      reg_write(s, AZD_REG_CNT_BASE + 12'(4 * AZD_CNT_OOB_CRC4), 0);
+      reg_write(s, AZD_REG_CNT_BASE + 12'(4 * AZD_CNT_CAL_TIMEOUT), 0);
+      bad_base[s] = g_oob.oob.bad_rounds[s];
+    end
+  endtask
+
+  function automatic real c2c_capacity(int length);
+    return real'(Lanes) * 64.0 / 67.0 * (real'(length - AZD_MF_FRAMING_WORDS) / real'(length)) * 8.0;
+  endfunction
+
+  function automatic string fc_conditions();
+    return $sformatf("fc_clk a %0d ppm b %0d ppm, drift +/-%0d ppm", g_oob.oob.offset_ppm[0],
+                     g_oob.oob.offset_ppm[1], g_oob.oob.drift_ppm);
+  endfunction
+
+  // one packet on every channel both ways, so that a packet lost near the end is followed by a flagged one
+  function automatic void flush_round();
+    for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+      send(0, c, size_mixed(600));
+      send(1, c, size_mixed(600));
+    end
+  endfunction
+
+  task automatic c2c_drain(int max_cycles);
+    longint unsigned start;
+    start = cycle;
+    while (pending_total() != 0) begin
+      if (cycle - start > max_cycles) begin
+        for (int d = 0; d < 2; d++)
+        for (int c = 0; c < AZD_PKT_CHANNELS; c++)
+        if (refm.expected[d][c].size() != 0 && !refm.expected[d][c][0].lossable)
+          $display("waiting: dir %0d channel %0d packet %s, %0d behind it, %0d bytes of it delivered flagged",
+                   d, c, refm.describe(refm.expected[d][c][0]), refm.expected[d][c].size() - 1,
+                   refm.head_used[d][c]);
+        dump_state();
+        fail_now($sformatf(
+                 "not drained within %0d cycles: queued %0d/%0d, outstanding %0d/%0d (a packet lost with no flagged packet after it stays outstanding)",
+                 max_cycles, queued(0), queued(1), refm.outstanding(0), refm.outstanding(1)));
+      end
+      repeat (32) @(posedge clk);
+    end
+    repeat (500) @(posedge clk);
+  endtask
+
+  task automatic expect_counter(int side, int index, string name, bit nonzero);
+    bit [31:0] value;
+    counter_read(side, index, value);
+    if (nonzero ? value == 0 : value != 0)
+      fail_now($sformatf("side %0d counter %s reads %0d, expected %s", side, name, value,
+                         nonzero ? "nonzero" : "zero"));
+    $display("side %0d counter %s: %0d", side, name, value);
+  endtask
+
+  task automatic c2c_finish();
+    $display(
+        "out-of-band: rounds good a %0d b %0d, failed a %0d b %0d, rounds followed a %0d b %0d, XOFF-held cycles checked a %0d b %0d, recoveries a %0d b %0d, pool rounds checked %0d",
+        g_oob.oob.good_rounds[0], g_oob.oob.good_rounds[1], g_oob.oob.bad_rounds[0],
+        g_oob.oob.bad_rounds[1], followed_rounds[0], followed_rounds[1], hold_cycles[0],
+        hold_cycles[1], recoveries[0], recoveries[1], pool_rounds_checked);
+    if (g_oob.oob.sent_rounds[0] == 0 || g_oob.oob.sent_rounds[1] == 0 || followed_rounds[0] == 0 ||
+        followed_rounds[1] == 0)
+      fail_now("no out-of-band round was sent and followed on one of the links");
+    expect_counter(0, AZD_CNT_POOL_GUARD, "POOL_GUARD", 0);
+    expect_counter(1, AZD_CNT_POOL_GUARD, "POOL_GUARD", 0);
+    finish_test();
+  endtask
+
+  // error-free runs also see no out-of-band failure
+  task automatic expect_oob_clean();
+    if (g_oob.oob.bad_rounds[0] != bad_base[0] || g_oob.oob.bad_rounds[1] != bad_base[1])
+      fail_now("out-of-band failures delivered in an error-free run");
+    for (int s = 0; s < 2; s++) begin
+      expect_counter(s, AZD_CNT_OOB_CRC4, "OOB_CRC4", 0);
+      expect_counter(s, AZD_CNT_CAL_TIMEOUT, "CAL_TIMEOUT", 0);
+      expect_counter(s, AZD_CNT_ERR_PKTS, "ERR_PKTS", 0);
+    end
+  endtask
+
+  // a few packets per slice each way, reset values of the C2C build
+  task automatic test_c2c_smoke();
+    int channels[] = '{0, 1, 2, 3, 62, 63};
+    c2c_start();
+    reg_expect(0, AZD_REG_BUILD, 32'h1F01, (AZD_LANES_C2C << AZD_BUILD_LANES_LO) | 1, "BUILD");
+    reg_expect(1, AZD_REG_POOL_THRESH, 32'h03FF_03FF,
+               (AZD_POOL_XON_C2C << AZD_POOL_XON_LO) | AZD_POOL_XOFF_C2C, "POOL_THRESH");
+    reg_expect(1, AZD_REG_CAL_TIMEOUT, 32'hFFFF, AZD_CAL_TIMEOUT_C2C, "CAL_TIMEOUT");
+    c2c_link_up();
+    for (int i = 0; i < 24; i++) begin
+      send(0, channels[$urandom_range(channels.size()-1)], size_mixed(600));
+      send(1, channels[$urandom_range(channels.size()-1)], size_mixed(600));
+    end
+    c2c_drain(20000);
+    expect_oob_clean();
+    c2c_finish();
+  endtask
+
+  // throughput on the 8-lane capacity with every channel at XON
+  task automatic c2c_measure(string what, int low, int high, real target);
+    longint unsigned start;
+    longint unsigned bytes_ab;
+    longint unsigned bytes_ba;
+    real capacity;
+    real ratio;
+    int window;
+    bit [AZD_PKT_CHANNELS-1:0] stalled;
+    mf_len = AZD_MF_LEN_DEFAULT;
+    c2c_start();
+    c2c_link_up();
+    window  = 6 * mf_len * 67 / 64;
+    stalled = '0;
+    feeder_stop = 0;
+    fork
+      feed(0, low, high, 0, stalled, 4);
+      feed(1, low, high, 0, stalled, 4);
+    join_none
+    repeat (2 * mf_len) @(posedge clk);
+    sink_window_clear();
+    start = cycle;
+    repeat (window) @(posedge clk);
+    bytes_ab = sink_bytes(1);
+    bytes_ba = sink_bytes(0);
+    capacity = c2c_capacity(mf_len) * real'(cycle - start);
+    ratio = real'(bytes_ab < bytes_ba ? bytes_ab : bytes_ba) / capacity;
+    feeder_stop = 1;
+    $display(
+        "FIGURE C2C %s: %0.2f%% of post-64b/67b capacity of 8 lanes (a to b %0.2f%%, b to a %0.2f%%), payload bytes at egress over %0d cycles after two metaframes of load, metaframe %0d, BurstMax 256 BurstShort 64 BurstMin 64 bytes, every sink ready, %s, capacity %0.3f bytes per cycle, target %0.0f%%, measured by make %s",
+        what, 100.0 * ratio, 100.0 * real'(bytes_ab) / capacity, 100.0 * real'(bytes_ba) / capacity,
+        cycle - start, mf_len, fc_conditions(), c2c_capacity(mf_len), 100.0 * target, make_target);
+    if (ratio < target)
+      fail_now($sformatf("C2C %s: %0.2f%% below the %0.0f%% target", what, 100.0 * ratio, 100.0 * target));
+    c2c_drain(400000);
+    expect_oob_clean();
+    c2c_finish();
+  endtask
+
+  // errors on data words, control words and CRC24 fields, both directions
+  task automatic test_c2c_errors();
+    bit [AZD_PKT_CHANNELS-1:0] stalled;
+    bit [31:0] value;
+    longint unsigned start;
+    int lane;
+    int kind;
+    int injected[6];
+    c2c_start();
+    set_sinks(0, 900, 2, 100);
+    set_sinks(1, 900, 2, 100);
+    c2c_link_up();
+    error_free = 0;
+    refm.shape_check = 0;
+    refm.flag_allowed[0] = 1;
+    refm.flag_allowed[1] = 1;
+    phy_ab.retimer_all(1, 0, 0);
+    phy_ba.retimer_all(1, 0, 0);
+    foreach (injected[i]) injected[i] = 0;
+    stalled = '0;
+    feeder_stop = 0;
+    fork
+      feed(0, 1, 1518, 0, stalled, 3);
+      feed(1, 1, 1518, 0, stalled, 3);
+    join_none
+    start = cycle;
+    while (cycle - start < 40 * mf_len) begin
+      repeat (200 + $urandom_range(600)) @(posedge clk);
+      for (int dir = 0; dir < 2; dir++) begin
+        lane = $urandom_range(Lanes - 1);
+        kind = $urandom_range(5);
+        injected[kind]++;
+        case (kind)
+          // CRC24 field
+          0: begin
+            if (dir == 0) phy_ab.flip_block_bit(lane, AZD_FRM_CTRL, $urandom_range(3), $urandom_range(23));
+            else phy_ba.flip_block_bit(lane, AZD_FRM_CTRL, $urandom_range(3), $urandom_range(23));
+          end
+          // acknowledge and channel fields
+          1: begin
+            if (dir == 0) phy_ab.flip_block_bit(lane, AZD_FRM_CTRL, $urandom_range(3), 24 + $urandom_range(15));
+            else phy_ba.flip_block_bit(lane, AZD_FRM_CTRL, $urandom_range(3), 24 + $urandom_range(15));
+          end
+          // kind, SOP and EOP_Format
+          2: begin
+            if (dir == 0) phy_ab.flip_block_bit(lane, AZD_FRM_CTRL, $urandom_range(3), 57 + $urandom_range(5));
+            else phy_ba.flip_block_bit(lane, AZD_FRM_CTRL, $urandom_range(3), 57 + $urandom_range(5));
+          end
+          // data words
+          3, 4: begin
+            if (dir == 0) phy_ab.flip_block_bit(lane, AZD_FRM_DATA, $urandom_range(7), $urandom_range(63));
+            else phy_ba.flip_block_bit(lane, AZD_FRM_DATA, $urandom_range(7), $urandom_range(63));
+          end
+          // a burst of bit errors
+          default: begin
+            if (dir == 0) phy_ab.burst_error(lane, 8 + $urandom_range(32));
+            else phy_ba.burst_error(lane, 8 + $urandom_range(32));
+          end
+        endcase
+      end
+    end
+    repeat (2000) @(posedge clk);
+    feeder_stop = 1;
+    repeat (2000) @(posedge clk);
+    flush_round();
+    c2c_drain(300000);
+    $display("C2C errors: %0d bit flips a to b, %0d b to a; CRC24 fields %0d, channel fields %0d, type fields %0d, data words %0d, bursts %0d",
+             phy_ab.total_flips(), phy_ba.total_flips(), injected[0], injected[1], injected[2],
+             injected[3] + injected[4], injected[5]);
+    if (phy_ab.total_flips() == 0 || phy_ba.total_flips() == 0) fail_now("no errors injected");
+    for (int s = 0; s < 2; s++) begin
+      expect_counter(s, AZD_CNT_CRC24, "CRC24", 1);
+      expect_counter(s, AZD_CNT_ERR_PKTS, "ERR_PKTS", 1);
+      expect_counter(s, AZD_CNT_RETRAIN, "RETRAIN", 0);
+    end
+    if (refm.flagged_packets[0] == 0 || refm.flagged_packets[1] == 0)
+      fail_now("no flagged packet in one direction");
+    c2c_finish();
+  endtask
+
+  // the second review's case 2: a payload error in channel 5's burst, so the word that closes it and opens
+  // channel 7's single-burst packet fails CRC24
+  bit [AZD_BEAT_W-1:0] target_beat;
+  bit [AZD_BEAT_WORDS-1:0] target_ctrl;
+  int target_word = -1;
+  bit target_found = 0;
+  bit target_done = 0;
+  bit repeat_armed = 0;
+  bit adv_seen = 0;
+  bit forcing = 0;
+  bit [AZD_BEAT_W-1:0] prev_beat;
+  bit [AZD_BEAT_WORDS-1:0] prev_ctrl;
+  int prev_ch5_word = -1;
+  int open_channel = -1;
+  longint unsigned inject_cycle = 0;
+
+  always @(posedge clk) adv_seen <= side_a.g_c2c.u_dut.u_core.map_tx_adv;
+
+  function automatic bit data_match(bit [AZD_BEAT_W-1:0] a, bit [AZD_BEAT_WORDS-1:0] a_ctrl,
+                                    bit [AZD_BEAT_W-1:0] b, bit [AZD_BEAT_WORDS-1:0] b_ctrl);
+    if (a_ctrl != b_ctrl) return 0;
+    for (int i = 0; i < AZD_BEAT_WORDS; i++) if (!a_ctrl[i] && a[64*i+:64] != b[64*i+:64]) return 0;
+    return 1;
+  endfunction
+
+  always @(negedge clk) begin
+    bit [AZD_BEAT_W-1:0] beat;
+    bit [AZD_BEAT_WORDS-1:0] ctrl;
+    bit [63:0] word;
+    int last_ch5_word;
+    bit last_in_prev;
+    if (repeat_armed && side_a.dut_active) begin
+      // find the pattern at the packer output, which runs ahead of the stamp by whole beats
+      if (pk_valid[0] && !target_found) begin
+        beat = pk_data[0];
+        ctrl = pk_ctrl[0];
+        last_ch5_word = -1;
+        for (int i = 0; i < AZD_BEAT_WORDS && !target_found; i++) begin
+          word = beat[64*i+:64];
+          if (!ctrl[i]) begin
+            if (open_channel == 5) last_ch5_word = i;
+            continue;
+          end
+          if (word[63:62] == 2'b11 && word[AZD_CW_SOP] && word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] == 7 &&
+              open_channel == 5 && (last_ch5_word >= 0 || prev_ch5_word >= 0)) begin
+            target_found = 1;
+            if (last_ch5_word >= 0) begin
+              target_beat = beat;
+              target_ctrl = ctrl;
+              target_word = last_ch5_word;
+            end else begin
+              target_beat = prev_beat;
+              target_ctrl = prev_ctrl;
+              target_word = prev_ch5_word;
+            end
+            $display("channel repeat: pattern at the packer at cycle %0d, payload word %0d of its beat",
+                     cycle, target_word);
+          end
+          if (word[63:62] == 2'b11) open_channel = int'(word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO]);
+          else if (word[63:61] == AZD_CW_IDLE) open_channel = -1;
+        end
+        prev_beat = beat;
+        prev_ctrl = ctrl;
+        prev_ch5_word = last_ch5_word;
+      end
+
+      // flip one bit of that payload word while the stamped beat waits at the lane map
+      if (adv_seen) begin
+        if (forcing) begin
+          release side_a.g_c2c.u_dut.u_core.st_beat_data;
+          forcing = 0;
+          target_done = 1;
+          repeat_armed = 0;
+        end else if (target_found && !target_done &&
+                     data_match(side_a.g_c2c.u_dut.u_core.st_beat_data,
+                                side_a.g_c2c.u_dut.u_core.st_beat_ctrl, target_beat, target_ctrl)) begin
+          beat = side_a.g_c2c.u_dut.u_core.st_beat_data;
+          beat[64*target_word+5] ^= 1'b1;
+          force side_a.g_c2c.u_dut.u_core.st_beat_data = beat;
+          forcing = 1;
+          inject_cycle = cycle;
+        end
+      end
+    end
+  end
+
+  task automatic test_c2c_channel_repeat();
+    longint unsigned start;
+    int flagged_before[2];
+    c2c_start();
+    c2c_link_up();
+    refm.shape_check = 0;
+    refm.flag_allowed[0] = 1;
+    set_sources(0, 0, 0, 0);
+    repeat_armed = 1;
+    start = cycle;
+    while (!target_done) begin
+      if (cycle - start > 200000) fail_now("channel 5 burst never closed by channel 7's burst word");
+      send(0, 5, 160);
+      send(0, 7, 96);
+      repeat (300) @(posedge clk);
+      // packets delivered before the error are not part of the case
+      if (!target_found) c2c_drain(20000);
+    end
+    refm.flag_allowed[0] = 1;
+    error_free = 0;
+    repeat (2000) @(posedge clk);
+    $display("channel repeat: payload word flipped at cycle %0d", inject_cycle);
+
+    // the next packets of both channels: channel 7's is flagged since its first packet was lost
+    flagged_before[0] = refm.flagged_on[0][5];
+    flagged_before[1] = refm.flagged_on[0][7];
+    send(0, 7, 200);
+    send(0, 5, 200);
+    send(0, 7, 300);
+    send(0, 5, 300);
+    c2c_drain(40000);
+    $display("channel repeat: flagged packets on channel 5: %0d, channel 7: %0d, missing %0d",
+             refm.flagged_on[0][5], refm.flagged_on[0][7], refm.c2c_missing[0]);
+    if (refm.flagged_on[0][5] != 1)
+      fail_now($sformatf("channel 5: %0d flagged packets, expected 1 (the packet whose data failed)",
+                         refm.flagged_on[0][5]));
+    if (refm.flagged_on[0][7] != 1 || flagged_before[1] != 0)
+      fail_now($sformatf("channel 7: %0d flagged packets, expected 1 (the packet after the lost one)",
+                         refm.flagged_on[0][7]));
+    if (refm.c2c_missing[0] != 1 + refm.c2c_flagged_empty[0])
+      fail_now($sformatf(
+               "%0d packets missing and %0d empty flagged packets, expected channel 7's single-burst packet missing and channel 5's only if its flagged packet is empty",
+               refm.c2c_missing[0], refm.c2c_flagged_empty[0]));
+    expect_counter(1, AZD_CNT_CRC24, "CRC24", 1);
+    c2c_finish();
+  endtask
+
+  // out-of-band faults with side b's sink stalled: CRC4 errors, FC_SYNC removed, far FC domain reset
+  task automatic test_c2c_oob_faults();
+    bit [AZD_PKT_CHANNELS-1:0] stalled;
+    bit [31:0] xon0;
+    bit [31:0] xon1;
+    bit [31:0] count;
+    longint unsigned hold_before;
+    int faults[2];
+    c2c_start();
+    c2c_link_up();
+    stalled = '0;
+    stalled[2*$urandom_range(31)] = 1;
+    stalled[2*$urandom_range(31)+1] = 1;
+    stall_channels(1, stalled);
+    feeder_stop = 0;
+    fork
+      feed(0, 64, 1518, 0, stalled, 4);
+      feed(1, 64, 1518, 0, '0, 4);
+    join_none
+    repeat (4000) @(posedge clk);
+    clear_error_counters(0);
+    clear_error_counters(1);
+    faults[0] = 0;
+    faults[1] = 0;
+
+    // CRC4 errors in entries and in the CRC bits, both links
+    for (int i = 0; i < 12; i++) begin
+      g_oob.oob.corrupt_round(i % 2, i < 4 ? 64 + i : -1);
+      faults[i%2]++;
+      repeat (3 * round_cycles + $urandom_range(round_cycles)) @(posedge clk);
+    end
+
+    // FC_SYNC removed for one round
+    for (int i = 0; i < 6; i++) begin
+      g_oob.oob.drop_sync(i % 2);
+      faults[i%2]++;
+      repeat (3 * round_cycles + $urandom_range(round_cycles)) @(posedge clk);
+    end
+    if (g_oob.oob.corrupted_rounds[0] + g_oob.oob.corrupted_rounds[1] != 12 ||
+        g_oob.oob.dropped_syncs[0] + g_oob.oob.dropped_syncs[1] != 6)
+      fail_now("the out-of-band model did not apply every fault");
+
+    // the far FC domain of side a's traffic (side b's fc_clk) reset alone, longer than CAL_TIMEOUT
+    hold_before = hold_cycles[1];
+    repeat ($urandom_range(round_cycles)) @(posedge clk);
+    #($urandom_range(2000));
+    fc_rst_n_b = 0;
+    repeat (4 * AZD_CAL_TIMEOUT_C2C) @(posedge clk);
+    reg_read(0, AZD_REG_XON_STATUS0, xon0);
+    reg_read(0, AZD_REG_XON_STATUS1, xon1);
+    if ({xon1, xon0} != '0)
+      fail_now($sformatf("side a XON_STATUS %h while side b's fc_clk domain is in reset", {xon1, xon0}));
+    #($urandom_range(2000));
+    fc_rst_n_b = 1;
+    faults[1]++;
+    repeat (4 * round_cycles) @(posedge clk);
+    if (hold_cycles[1] < hold_before + 4 * AZD_CAL_TIMEOUT_C2C - 4 * round_cycles)
+      fail_now($sformatf("XOFF hold checked for %0d cycles only during the far FC reset", hold_cycles[1] - hold_before));
+
+    for (int s = 0; s < 2; s++) begin
+      counter_read(s, AZD_CNT_OOB_CRC4, count);
+      $display("side %0d OOB_CRC4 %0d after %0d faults on its receive link", s, count, faults[1-s]);
+      if (count < faults[1-s]) fail_now($sformatf("side %0d counted %0d OOB_CRC4 for %0d faults", s, count, faults[1-s]));
+    end
+    if (recoveries[0] < faults[0] || recoveries[1] < faults[1])
+      fail_now($sformatf("recoveries a %0d b %0d for faults %0d and %0d", recoveries[0], recoveries[1],
+                         faults[0], faults[1]));
+    $display("pools max rows a %0d/%0d b %0d/%0d with channels %h stalled at side b, threshold %0d, depth %0d",
+             pool_max[0][0], pool_max[0][1], pool_max[1][0], pool_max[1][1], stalled,
+             AZD_POOL_XOFF_C2C, AZD_POOL_ROWS);
+    feeder_stop = 1;
+    stall_channels(1, '0);
+    c2c_drain(300000);
+    c2c_finish();
+  endtask
+
+  // each clock domain's reset alone in mid-traffic, an access in the first cycle after each reset ends
+  task automatic fc_reset(int side, bit receive);
+    longint unsigned asserted;
+    longint unsigned released;
+    bit [31:0] value;
+    bit slverr;
+    int s;
+    s = side;
+    #($urandom_range(3000));
+    asserted = cycle;
+    if (receive) begin
+      hold_link_enable[1-side] = 0;
+      if (side == 0) fc_rx_rst_n_a = 0;
+      else fc_rx_rst_n_b = 0;
+    end else begin
+      if (side == 0) fc_rst_n_a = 0;
+      else fc_rst_n_b = 0;
+    end
+    repeat (fc_bound[1-side]) @(posedge clk);
+
+    // a reset receive domain holds its own scheduler at XOFF, a reset transmit domain the far one
+    for (int i = 0; i < 2 * AZD_CAL_TIMEOUT_C2C; i++) begin
+      @(negedge clk);
+      if (receive && sched_xon[s][AZD_PKT_CHANNELS-1:0] != '0)
+        fail_now($sformatf("side %0d scheduler XON %h while its FC receive domain is in reset", s,
+                           sched_xon[s][AZD_PKT_CHANNELS-1:0]));
+    end
+    #($urandom_range(3000));
+    if (receive) begin
+      if (side == 0) fc_rx_rst_n_a = 1;
+      else fc_rx_rst_n_b = 1;
+    end else begin
+      if (side == 0) fc_rst_n_a = 1;
+      else fc_rst_n_b = 1;
+    end
+
+    // first core cycle after the domain's reset ends: APB and ingress keep working
+    if (receive) wait (side == 0 ? side_a.fc_rx_active : side_b.fc_rx_active);
+    else wait (side == 0 ? side_a.fc_active : side_b.fc_active);
+    @(posedge clk);
+    released = cycle;
+    if (side == 0) side_a.apb.access_now(0, AZD_REG_LINK_STATUS, 0, value, slverr);
+    else side_b.apb.access_now(0, AZD_REG_LINK_STATUS, 0, value, slverr);
+    if (slverr || value[1:0] != AZD_LSTATE_UP)
+      fail_now($sformatf("side %0d APB read in the first cycle after its %s FC reset: PSLVERR %0d LINK_STATUS %h",
+                         side, receive ? "receive" : "transmit", slverr, value));
+
+    // the receive side takes no XON before a round that started after its reset
+    if (receive) begin
+      while (!(g_oob.oob.last_good_start[1-side] > released &&
+               cycle >= g_oob.oob.last_good_end[1-side] + fc_bound[1-side])) begin
+        @(negedge clk);
+        if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != '0 && !(g_oob.oob.last_good_start[1-side] > released))
+          fail_now($sformatf("side %0d XON %h before a good round after its receive reset", s,
+                             sched_xon[s][AZD_PKT_CHANNELS-1:0]));
+        if (cycle - released > 6 * round_cycles)
+          fail_now($sformatf("no good round reached side %0d within six rounds of its receive reset", s));
+      end
+      @(negedge clk);
+      if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != g_oob.oob.good_cal[1-side])
+        fail_now($sformatf("side %0d XON %h after its receive reset, round %h", s,
+                           sched_xon[s][AZD_PKT_CHANNELS-1:0], g_oob.oob.good_cal[1-side]));
+      hold_link_enable[1-side] = 1;
+    end
+    $display("side %0d %s FC domain reset from cycle %0d, first cycle after it %0d", side,
+             receive ? "receive" : "transmit", asserted, released);
+    repeat (4 * round_cycles) @(posedge clk);
+  endtask
+
+  task automatic test_c2c_reset_domains();
+    bit [31:0] value;
+    bit [31:0] count;
+    bit slverr;
+    c2c_start();
+    set_sinks(0, 900, 2, 50);
+    set_sinks(1, 900, 2, 50);
+    c2c_link_up();
+    refm.shape_check = 0;
+    feeder_stop = 0;
+    fork
+      feed(0, 1, 1600, 0, '0, 3);
+      feed(1, 1, 1600, 0, '0, 3);
+    join_none
+    repeat (3000) @(posedge clk);
+
+    // out-of-band domains: no data lost, no flag
+    fc_reset(0, 0);
+    fc_reset(0, 1);
+    fc_reset(1, 0);
+    fc_reset(1, 1);
+    for (int s = 0; s < 2; s++) begin
+      counter_read(s, AZD_CNT_OOB_CRC4, count);
+      if (count < 2)
+        fail_now($sformatf("side %0d OOB_CRC4 %0d after a far transmit and an own receive reset", s, count));
+    end
+
+    // core of side a: the far side handles a peer reset, the out-of-band transmitter keeps running
+    error_free = 0;
+    refm.open_loss_window(0);
+    refm.open_loss_window(1);
+    refm.flag_allowed[0] = 1;
+    refm.flag_allowed[1] = 1;
+    link_ok[0] = 0;
+    link_ok[1] = 0;
+    reset_assert(0);
+    repeat (3 * round_cycles) @(posedge clk);
+    if (g_oob.oob.sent_cal[0] != '0 || cycle - g_oob.oob.sent_end[0] > round_cycles)
+      fail_now($sformatf("side a sends %h on FC_DATA with its core in reset, last round at cycle %0d",
+                         g_oob.oob.sent_cal[0], g_oob.oob.sent_end[0]));
+    side_a.apb.access_now(0, AZD_REG_ID, 0, value, slverr);
+    if (!slverr || value != 0) fail_now($sformatf("APB read in reset: PSLVERR %0d data %h", slverr, value));
+    reset_release(0);
+    @(posedge clk);
+    refm.close_loss_window(0);
+    side_a.src0.keep_presented();
+    side_a.src1.keep_presented();
+    side_a.apb.access_now(0, AZD_REG_CTRL, 0, value, slverr);
+    if (slverr || value != CtrlDefault)
+      fail_now($sformatf("APB read in the first cycle after reset: PSLVERR %0d CTRL %h", slverr, value));
+    configure_side(0);
+    link_up(60 * mf_len + 30000);
+    refm.close_loss_window(1);
+    link_ok[0] = 1;
+    link_ok[1] = 1;
+    repeat (4000) @(posedge clk);
+    feeder_stop = 1;
+    repeat (2000) @(posedge clk);
+    flush_round();
+    c2c_drain(300000);
+    counter_read(1, AZD_CNT_PEER_RESET, count);
+    if (count != 1) fail_now($sformatf("side b counted %0d peer resets, expected 1", count));
+    c2c_finish();
+  endtask
+
+  // stalled sinks: a few channels, then every channel of side b
+  task automatic test_c2c_sink_stall();
+    bit [AZD_PKT_CHANNELS-1:0] stalled;
+    bit [31:0] xon0;
+    bit [31:0] xon1;
+    longint unsigned start;
+    int peak;
+    c2c_start();
+    c2c_link_up();
+    stalled = '0;
+    for (int i = 0; i < 4; i++) stalled[$urandom_range(AZD_PKT_CHANNELS-1)] = 1;
+    stall_channels(1, stalled);
+    feeder_stop = 0;
+    fork
+      feed(0, 64, 1518, 0, '0, 4);
+      feed(1, 64, 1518, 0, '0, 4);
+    join_none
+    start = cycle;
+    do begin
+      repeat (256) @(posedge clk);
+      reg_read(0, AZD_REG_XON_STATUS0, xon0);
+      reg_read(0, AZD_REG_XON_STATUS1, xon1);
+      if (cycle - start > 100000)
+        fail_now($sformatf("stalled channels %h never XOFF at side a (XON %h)", stalled, {xon1, xon0}));
+    end while (({xon1, xon0} & stalled) != 0);
+    $display("stalled channels %h XOFF at side a after %0d cycles", stalled, cycle - start);
+    repeat (10 * mf_len) @(posedge clk);
+    $display("pools max rows b %0d/%0d with channels %h stalled", pool_max[1][0], pool_max[1][1], stalled);
+
+    // every sink of side b stalled: the pools stop at their threshold plus the loop
+    stall_channels(1, '1);
+    repeat (10 * mf_len) @(posedge clk);
+    peak = pool_max[1][0] > pool_max[1][1] ? pool_max[1][0] : pool_max[1][1];
+    $display(
+        "FIGURE C2C pool peak with every sink of side b stalled: %0d rows against POOL_THRESH.XOFF %0d and a depth of %0d, so %0d rows past the threshold against the headroom of %0d, uniform 64 to 1518-byte packets on all channels, %s, measured by make %s",
+        peak, AZD_POOL_XOFF_C2C, AZD_POOL_ROWS, peak - AZD_POOL_XOFF_C2C,
+        AZD_POOL_ROWS - AZD_POOL_XOFF_C2C, fc_conditions(), make_target);
+    if (peak > AZD_POOL_ROWS) fail_now("pool overflow");
+    if (peak < AZD_POOL_XOFF_C2C) fail_now("pools never reached their threshold with every sink stalled");
+    feeder_stop = 1;
+    stall_channels(1, '0);
+    c2c_drain(400000);
+    expect_oob_clean();
+    c2c_finish();
+  endtask
+
+  // a lane of a to b fails: retrain on the same lanes, LINK_FAIL while it stays down, back when healthy
+  task automatic test_c2c_lane_fail();
+    bit [31:0] value;
+    bit found;
+    int lane;
+    longint unsigned stuck_at;
+    c2c_start();
+    c2c_link_up();
+    reg_write(1, AZD_REG_INT_ENABLE, 1 << AZD_INT_LINK_FAIL);
+    reg_write(1, AZD_REG_INT_STATUS, '1);
+    refm.shape_check = 0;
+    feeder_stop = 0;
+    fork
+      feed(0, 1, 1518, 0, '0, 3);
+      feed(1, 1, 1518, 0, '0, 3);
+    join_none
+    repeat (3000) @(posedge clk);
+    error_free = 0;
+    refm.flag_allowed[0] = 1;
+    refm.flag_allowed[1] = 1;
+    lane = $urandom_range(Lanes - 1);
+    link_ok[0] = 0;
+    link_ok[1] = 0;
+    phy_ab.stick(lane, $urandom_range(1));
+    stuck_at = cycle;
+    side_b.apb.poll(AZD_REG_LINK_STATUS, 1 << AZD_LS_LINK_FAIL, 1 << AZD_LS_LINK_FAIL, 40 * mf_len,
+                    found);
+    if (!found) fail_now($sformatf("side b LINK_STATUS.LINK_FAIL not set with lane %0d stuck", lane));
+    $display("lane %0d stuck at cycle %0d, LINK_FAIL at cycle %0d", lane, stuck_at, cycle);
+    reg_read(1, AZD_REG_INT_STATUS, value);
+    if (!value[AZD_INT_LINK_FAIL]) fail_now($sformatf("INT_STATUS %h without LINK_FAIL", value));
+    if (!side_b.irq) fail_now("irq low with LINK_FAIL enabled and set");
+    expect_counter(1, AZD_CNT_BLOCK_LOCK_LOSS, "BLOCK_LOCK_LOSS", 1);
+    expect_counter(1, AZD_CNT_RETRAIN, "RETRAIN", 1);
+    reg_read(0, AZD_REG_XON_STATUS0, value);
+    if (value != 0) fail_now($sformatf("side a XON_STATUS0 %h with the link down", value));
+
+    // healthy again: the link comes back on the same eight lanes and the traffic resumes
+    phy_ab.unstick(lane);
+    link_up(60 * mf_len + 30000);
+    reg_write(1, AZD_REG_INT_STATUS, 1 << AZD_INT_LINK_FAIL);
+    reg_read(1, AZD_REG_LINK_STATUS, value);
+    if (value[AZD_LS_LINK_FAIL]) fail_now("LINK_FAIL still set with the link up");
+    if (side_b.irq) fail_now("irq high after LINK_FAIL was cleared");
+    link_ok[0] = 1;
+    link_ok[1] = 1;
+    repeat (4000) @(posedge clk);
+    feeder_stop = 1;
+    repeat (2000) @(posedge clk);
+    flush_round();
+    c2c_drain(300000);
+    c2c_finish();
+  endtask
+
+  // test selection within the C2C build
+  initial begin
+    if (!(selected("top_c2c_smoke") || selected("top_c2c_rate_uniform") || selected("top_c2c_rate_64") ||
+          selected("top_c2c_errors") || selected("top_c2c_channel_repeat") ||
+          selected("top_c2c_oob_faults") || selected("top_c2c_reset_domains") ||
+          selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail")))
+      fail_now($sformatf("unknown test %s for the C2C build", test_name));
+  end
+
+  initial if (selected("top_c2c_smoke")) test_c2c_smoke();
+  initial if (selected("top_c2c_rate_uniform")) c2c_measure("uniform 64..1518-byte packets, all channels", 64, 1518, 0.92);
+  initial if (selected("top_c2c_rate_64")) c2c_measure("64-byte packets, all channels", 64, 64, 0.85);
+  initial if (selected("top_c2c_errors")) test_c2c_errors();
+  initial if (selected("top_c2c_channel_repeat")) test_c2c_channel_repeat();
+  initial if (selected("top_c2c_oob_faults")) test_c2c_oob_faults();
+  initial if (selected("top_c2c_reset_domains")) test_c2c_reset_domains();
+  initial if (selected("top_c2c_sink_stall")) test_c2c_sink_stall();
+  initial if (selected("top_c2c_lane_fail")) test_c2c_lane_fail();
+
+end
+`endif
