@@ -6,7 +6,7 @@ BUILD := build
 export TMPDIR ?= /tmp
 
 RTL_INC := -Irtl/include
-BUILDS := d2d
+BUILDS := d2d c2c
 
 .PHONY: all ci lint elab test mutants model clean
 

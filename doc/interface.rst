@@ -379,7 +379,7 @@ Rounds follow each other without gaps. The CRC4 is defined in
 
 The transmitter takes the 64 states of a round from the core at the start of
 its period 0 and keeps them for the whole round. The core's states reach the
-``fc_clk`` domain through a handshake, so the states sent are at most eight
+``fc_clk`` domain through a handshake, so the states sent are at most 12
 ``fc_clk`` periods older than the start of the round. While the core is in
 reset every state sent is XOFF. While ``fc_clk`` is in reset FC_DATA and
 FC_SYNC are 0, and the first round after the reset starts with the first
@@ -403,8 +403,9 @@ The receiver checks each period against its round count:
 A good round is handed to the core, where it sets the transmit XON state of
 channels 0 to 63 at most 3 periods of ``fc_rx_clk`` and 8 core cycles after
 the rising edge that ends its period 33. Each failure reaches the core within
-the same bound, counts OOB_CRC4 once and holds every packet channel at XOFF
-until a good round has reached the core. The assertion of ``fc_rx_rst_n``
+the same bound, counts OOB_CRC4 and holds every packet channel at XOFF until a
+good round has reached the core. Results reach the core in the order of the
+rounds, and failures that follow each other within 8 periods can count once. The assertion of ``fc_rx_rst_n``
 counts as one failure, and no round is accepted while it is asserted. The
 calendar age rule of :doc:`flow_control` applies as well, so a stopped
 ``fc_rx_clk`` forces XOFF after CAL_TIMEOUT cycles.

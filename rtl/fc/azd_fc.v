@@ -165,7 +165,8 @@ module azd_fc (
       };
       assign fc_cal_val = {{(AZD_CAL_ENTRIES - AZD_OOB_CAL_ENTRIES) {1'b0}}, ofr_cal};
       assign fc_round_done = ofr_cal_valid;
-      assign fc_lost = ofr_cal_fail;
+      // a failure handed over together with a good round is older than that round
+      assign fc_lost = ofr_cal_fail && !ofr_cal_valid;
       assign fc_exempt = {AZD_CHANNELS{1'b0}};
       // the checked beat bus carries no calendar in this build
       /* verilator lint_off UNUSEDSIGNAL */

@@ -187,7 +187,8 @@ module azd_ctrl_stamp (
 
   always @* begin
     st_fill = rt_beat_data;
-    st_cal = fc_tx_cal & CAL_USED;
+    // c2c sends its calendar out of band, so the in-band fields go out zero
+    st_cal = (BUILD == AZD_BUILD_C2C) ? {AZD_CAL_ENTRIES{1'b0}} : fc_tx_cal & CAL_USED;
     st_cal_word = {AZD_CAL_PER_WORD{1'b0}};
     for (i = 0; i < WORDS; i = i + 1) begin
       if (rt_beat_ctrl[i]) begin
@@ -196,7 +197,7 @@ module azd_ctrl_stamp (
         for (e = 0; e < AZD_CAL_PER_WORD; e = e + 1)
         st_cal_word[AZD_CAL_PER_WORD-1-e] = st_cal_word[AZD_CAL_PER_WORD-1-e] |
             (st_chunk[i*CHUNKS+k] & st_cal[k*AZD_CAL_PER_WORD+e]);
-        st_fill[i*AZD_WORD_W+AZD_CW_RSTCAL] = st_chunk[i*CHUNKS];
+        st_fill[i*AZD_WORD_W+AZD_CW_RSTCAL] = (BUILD != AZD_BUILD_C2C) && st_chunk[i*CHUNKS];
         st_fill[i*AZD_WORD_W+AZD_CW_CAL_LO+:AZD_CAL_PER_WORD] = st_cal_word;
         if (!rt_beat_link && (st_burst[i] || st_idle[i]))
           st_fill[i*AZD_WORD_W+AZD_CW_ACK_LO+:AZD_SEQ_W] = st_ack[i*AZD_SEQ_W+:AZD_SEQ_W];

@@ -807,6 +807,12 @@ module azd_core (
       assign rr_first = {AZD_POS_W{1'b0}};
       assign rr_resume = 1'b0;
       assign rr_abort = 1'b0;
+      // numbering, link words and the retry settings have no user without replay
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_retry = ^{reg_unack_limit, reg_retry_timeout, reg_ack_timeout, lm_retry_freeze,
+          pc_link, pc_link_type, pc_link_seq, pc_link_id, pc_seq_valid, pc_seq, pc_ack_valid,
+          pc_ack, cm_commit_seq, cm_commit_pos, cm_rollback};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
