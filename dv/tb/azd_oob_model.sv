@@ -185,11 +185,32 @@ module azd_oob_model
     join_none
   end
 
+  // reference transmitter in place of side a's pins, for the bench self-test
+  bit gen_active = 0;
+  bit [AZD_OOB_CAL_ENTRIES-1:0] gen_cal = '0;
+  bit [AZD_OOB_CAL_ENTRIES-1:0] gen_round;
+  logic gen_data = 0;
+  logic gen_sync = 0;
+  int gen_half = 0;
+  always @(fc_clk_a)
+    if (!gen_active) gen_half = 0;
+    else if (gen_half != 0 || fc_clk_a) begin
+      if (gen_half == 0) gen_round = gen_cal;
+      if (gen_half < AZD_OOB_CAL_ENTRIES) gen_data <= gen_round[gen_half];
+      else gen_data <= crc4(gen_round) >> (RoundBits - 1 - gen_half);
+      gen_sync <= gen_half < 2;
+      gen_half = (gen_half + 1) % RoundBits;
+    end
+  logic pin_clk0, pin_data0, pin_sync0;
+  assign pin_clk0  = gen_active ? fc_clk_a : tx_clk_a;
+  assign pin_data0 = gen_active ? gen_data : tx_data_a;
+  assign pin_sync0 = gen_active ? gen_sync : tx_sync_a;
+
   // FC_CLK follows fc_clk at all times, reset or not
   always @(tx_clk_a) fc_tx_edges[0]++;
   always @(tx_clk_b) fc_tx_edges[1]++;
   always @(fc_clk_a)
-    if (fc_edges[0] > 4 && (fc_edges[0] > fc_tx_edges[0] + 2 || fc_tx_edges[0] > fc_edges[0] + 2))
+    if (!gen_active && fc_edges[0] > 4 && (fc_edges[0] > fc_tx_edges[0] + 2 || fc_tx_edges[0] > fc_edges[0] + 2))
       fail($sformatf("side a FC_CLK made %0d edges against %0d of fc_clk", fc_tx_edges[0], fc_edges[0]));
   always @(fc_clk_b)
     if (fc_edges[1] > 4 && (fc_edges[1] > fc_tx_edges[1] + 2 || fc_tx_edges[1] > fc_edges[1] + 2))
@@ -197,15 +218,15 @@ module azd_oob_model
 
   // pins as sent, and as delivered with the faults applied
   logic raw_data0, raw_sync0, raw_data1, raw_sync1;
-  always @(tx_data_a) raw_data0 <= #(LaunchDelay) tx_data_a;
-  always @(tx_sync_a) raw_sync0 <= #(LaunchDelay) tx_sync_a;
+  always @(pin_data0) raw_data0 <= #(LaunchDelay) pin_data0;
+  always @(pin_sync0) raw_sync0 <= #(LaunchDelay) pin_sync0;
   always @(tx_data_b) raw_data1 <= #(LaunchDelay) tx_data_b;
   always @(tx_sync_b) raw_sync1 <= #(LaunchDelay) tx_sync_b;
-  always @(tx_data_a or flip0) rx_data_b <= #(LaunchDelay) tx_data_a ^ flip0;
-  always @(tx_sync_a or drop0) rx_sync_b <= #(LaunchDelay) tx_sync_a & ~drop0;
+  always @(pin_data0 or flip0) rx_data_b <= #(LaunchDelay) pin_data0 ^ flip0;
+  always @(pin_sync0 or drop0) rx_sync_b <= #(LaunchDelay) pin_sync0 & ~drop0;
   always @(tx_data_b or flip1) rx_data_a <= #(LaunchDelay) tx_data_b ^ flip1;
   always @(tx_sync_b or drop1) rx_sync_a <= #(LaunchDelay) tx_sync_b & ~drop1;
-  assign rx_clk_b = tx_clk_a;
+  assign rx_clk_b = pin_clk0;
   assign rx_clk_a = tx_clk_b;
 
   // test controls
@@ -366,12 +387,12 @@ module azd_oob_model
     end
   endfunction
 
-  always @(tx_clk_a) begin
+  always @(pin_clk0) begin
     bit flip;
     bit drop;
-    sample(0, tx_clk_a, raw_data0, raw_sync0, fc_rst_n_a);
-    sample(2, tx_clk_a, rx_data_b, rx_sync_b, 1'b1);
-    faults(0, tx_clk_a, flip, drop);
+    sample(0, pin_clk0, raw_data0, raw_sync0, fc_rst_n_a || gen_active);
+    sample(2, pin_clk0, rx_data_b, rx_sync_b, 1'b1);
+    faults(0, pin_clk0, flip, drop);
     flip0 <= flip;
     drop0 <= drop;
   end

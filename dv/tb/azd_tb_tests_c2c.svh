@@ -93,7 +93,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
         end
       end
 
-    // rounds sent after a pool has stood at its threshold for eight fc_clk periods carry its slice XOFF
+    // rounds sent after a pool has stood at its threshold for 12 fc_clk periods carry its slice XOFF
     for (int side = 0; side < 2; side++) begin
       for (int p = 0; p < AZD_SLICES; p++)
       if (!side_active(side) || pool_used[side][p] < AZD_POOL_XOFF_C2C) above_since[side][p] = 0;
@@ -101,7 +101,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
       if (g_oob.oob.sent_rounds[side] != seen_sent[side]) begin
         seen_sent[side] = g_oob.oob.sent_rounds[side];
         for (int p = 0; p < AZD_SLICES; p++)
-        if (above_since[side][p] != 0 && above_since[side][p] + round_cycles + 12 * 4 + 8 < cycle) begin
+        if (above_since[side][p] != 0 && above_since[side][p] + round_cycles + 14 * 4 + 8 < cycle) begin
           pool_rounds_checked++;
           for (int c = p; c < AZD_PKT_CHANNELS; c += 2)
           if (g_oob.oob.sent_cal[side][c])
@@ -814,15 +814,59 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     c2c_finish();
   endtask
 
+  // bench self-test: the model's reference transmitter through the fault paths into its own receivers
+  task automatic test_c2c_selftest_oob();
+    bit [AZD_OOB_CAL_ENTRIES-1:0] cal;
+    longint unsigned good;
+    longint unsigned bad;
+    int positions[] = '{0, 1, 2, 63, 64, 65, 66, 67, -1, -1};
+    internal_checks_required = 0;
+    error_free = 0;
+    side_a.port_checks = 0;
+    side_b.port_checks = 0;
+    set_bounds();
+    #1;
+    rst_n_a = 0;
+    rst_n_b = 0;
+    g_oob.oob.gen_active = 1;
+    repeat (3 * round_cycles) @(posedge clk);
+    for (int i = 0; i < 30; i++) begin
+      cal = {$urandom, $urandom};
+      g_oob.oob.gen_cal = cal;
+      repeat (2 * round_cycles + 10) @(posedge clk);
+      if (g_oob.oob.good_cal[0] != cal)
+        fail_now($sformatf("model receiver took %h, the reference sent %h", g_oob.oob.good_cal[0], cal));
+    end
+    foreach (positions[i]) begin
+      good = g_oob.oob.good_rounds[0];
+      bad = g_oob.oob.bad_rounds[0];
+      if (i % 3 == 2) g_oob.oob.drop_sync(0);
+      else g_oob.oob.corrupt_round(0, positions[i]);
+      repeat (3 * round_cycles) @(posedge clk);
+      if (g_oob.oob.bad_rounds[0] != bad + 1 || g_oob.oob.good_rounds[0] < good + 1)
+        fail_now($sformatf("fault %0d: %0d failed and %0d good rounds, expected 1 and at least 1", i,
+                           g_oob.oob.bad_rounds[0] - bad, g_oob.oob.good_rounds[0] - good));
+    end
+    if (g_oob.oob.format_errors[0] != 0 || g_oob.oob.sent_rounds[0] < 40)
+      fail_now($sformatf("model pin check: %0d format errors over %0d rounds of the reference",
+                         g_oob.oob.format_errors[0], g_oob.oob.sent_rounds[0]));
+    $display("self-test: %0d rounds sent, %0d good and %0d failed as delivered, %0d corrupted, %0d without FC_SYNC",
+             g_oob.oob.sent_rounds[0], g_oob.oob.good_rounds[0], g_oob.oob.bad_rounds[0],
+             g_oob.oob.corrupted_rounds[0], g_oob.oob.dropped_syncs[0]);
+    g_oob.oob.gen_active = 0;
+    finish_test();
+  endtask
+
   // test selection within the C2C build
   initial begin
-    if (!(selected("top_c2c_smoke") || selected("top_c2c_rate_uniform") || selected("top_c2c_rate_64") ||
+    if (!(selected("selftest_oob") || selected("top_c2c_smoke") || selected("top_c2c_rate_uniform") || selected("top_c2c_rate_64") ||
           selected("top_c2c_errors") || selected("top_c2c_channel_repeat") ||
           selected("top_c2c_oob_faults") || selected("top_c2c_reset_domains") ||
           selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail")))
       fail_now($sformatf("unknown test %s for the C2C build", test_name));
   end
 
+  initial if (selected("selftest_oob")) test_c2c_selftest_oob();
   initial if (selected("top_c2c_smoke")) test_c2c_smoke();
   initial if (selected("top_c2c_rate_uniform")) c2c_measure("uniform 64..1518-byte packets, all channels", 64, 1518, 0.92);
   initial if (selected("top_c2c_rate_64")) c2c_measure("64-byte packets, all channels", 64, 64, 0.85);

@@ -23,6 +23,9 @@ rtl/checkers/azd_link_mgr_chk.sv
 rtl/checkers/azd_rx_lists_chk.sv
 rtl/checkers/azd_rx_reasm_chk.sv
 rtl/checkers/azd_rx_rowpool_chk.sv
+rtl/checkers/azd_oob_fc_rx_chk.sv
+rtl/checkers/azd_oob_fc_tx_chk.sv
+rtl/checkers/azd_sync_handshake_chk.sv
 dv/tb/azd_tb_pkg.sv
 dv/tb/azd_ref_pkg.sv
 dv/tb/azd_phy_model.sv
