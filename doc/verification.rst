@@ -25,6 +25,11 @@ models:
   gaps, random ``chan_ready`` patterns and stalled channels;
 * AXI4 master and slave models with random IDs, lengths, sizes and delays,
   and a memory behind the slave;
+* for the C2C build, an out-of-band pin model that runs each side's
+  ``fc_clk`` at its own offset from 90 MHz with drift and a random phase,
+  corrupts one bit of a round, removes FC_SYNC for a round, checks every
+  round sent against the pin rules and decodes every round delivered with a
+  receiver written from them;
 * a doorbell source and sink, an APB master, and the reset and clock
   generators of every domain;
 * the reference model and the scoreboards;
@@ -44,7 +49,12 @@ Invariants
 These are checked in every top-level test:
 
 * per channel, the data delivered equals the data sent, in order and without
-  duplication, and in C2C every packet that differs carries the error flag;
+  duplication, and in C2C every packet that differs carries the error flag,
+  every lost packet is followed by a flagged packet on its channel, and a
+  flagged packet holds only whole words of one packet sent on its channel;
+* in C2C, every channel is XOFF at the scheduler from the bound after an
+  out-of-band failure until a good round, and each good round sets the
+  scheduler's states within the bound of :doc:`interface`;
 * no receive buffer ever exceeds its depth, and POOL_GUARD stays zero;
 * after the scheduler samples ``fc_xon[c]`` low, at most
   ``2 x BurstMax / 8`` data words of channel ``c`` leave the packer, replays
@@ -168,9 +178,11 @@ top_threshold_errors     a stalled sink holds a pool near its    no overflow, PO
                          threshold while error bursts hit
 top_eight_failures       eight consecutive failed attempts with  retrain, no SLVERR, nothing lost
                          AXI in flight
-top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged
-                         and data
-top_c2c_sink_stall       C2C with a stalled sink                 no overflow
+top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged,
+                         and data, both directions, three seeds  every lost packet followed by a
+                                                                 flagged one
+top_c2c_sink_stall       C2C with four sinks stalled, then       no overflow, pool peak reported
+                         every sink of one side
 top_msg_latency          doorbells under BurstMax load on every  latency within budget
                          channel
 top_three_commits        packets of 64, 8 and 8 bytes with       invariants
@@ -178,11 +190,22 @@ top_three_commits        packets of 64, 8 and 8 bytes with       invariants
 top_commit_link_word     link beats between a burst's data and   invariants
                          its closing word, errors on the
                          closing word
-top_c2c_channel_repeat   C2C error on a burst word followed by   the packet is delivered flagged
-                         its whole packet
+top_c2c_channel_repeat   a payload error in channel 5's burst,   channel 5's packet flagged,
+                         so the word that closes it and opens    channel 7's packet lost and its
+                         channel 7's single-burst packet fails   next packet flagged
 top_peer_reset_axi       a side is reset with requests issued    SLVERR as predicted, no stale
                          and not yet issued at the far           response
                          completer
+top_c2c_smoke            a few packets per slice each way in     all delivered, no flag and no
+                         the C2C build                           out-of-band failure
+top_c2c_rate_uniform     all channels, uniform 64 to 1518 bytes  92% of the 8-lane capacity
+top_c2c_rate_64          all channels, 64-byte packets           85% of the 8-lane capacity
+top_c2c_oob_faults       CRC4 errors, FC_SYNC removed for a      XOFF held until a good round, no
+                         round and the far ``fc_clk`` domain     overflow, no loss
+                         reset, with sinks stalled
+top_c2c_lane_fail        a lane sticks mid-traffic and later     LINK_FAIL, its interrupt and
+                         recovers                                counters, lost packets followed
+                                                                 by flagged ones
 =======================  ======================================  ==================================
 
 Cover points
