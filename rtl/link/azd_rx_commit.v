@@ -11,6 +11,7 @@ module azd_rx_commit (
     rr_resume,
     rr_abort,
     lm_peer_reset,
+    lm_link_up,
     rs_room,
     cw_valid,
     cw_data,
@@ -73,7 +74,10 @@ module azd_rx_commit (
   localparam integer ENT_ABORT = ENT_USE + SLOTS * AZD_SLICES;
   localparam integer ENT_SEQ = ENT_ABORT + 1;
   localparam integer ENT_STATE = ENT_SEQ + AZD_SEQ_W;
-  localparam integer ENT_W = ENT_STATE + BST_W;
+  localparam integer ENT_TAINT = ENT_STATE + BST_W;
+  localparam integer ENT_TALL = ENT_TAINT + AZD_PKT_CHANNELS;
+  localparam integer ENT_W = ENT_TALL + 1;
+  localparam integer C2C = (BUILD == AZD_BUILD_C2C) ? 1 : 0;
 
   input wire clk;
   input wire rst_n;
@@ -87,6 +91,7 @@ module azd_rx_commit (
   input wire rr_resume;
   input wire rr_abort;
   input wire lm_peer_reset;
+  input wire lm_link_up;
   input wire [AZD_SLICES-1:0] rs_room;
   output reg cw_valid;
   output wire [AZD_BEAT_W-1:0] cw_data;
@@ -122,6 +127,10 @@ module azd_rx_commit (
   wire [SLOTS*N_W-1:N_W] cs_open_lo;
   wire [SLOTS*AZD_CH_W-1:AZD_CH_W] cs_open_ch;
   wire [SLOTS-1:1] cs_open_sop;
+  wire [AZD_SEQ_W-1:0] cs_ack0;
+  wire [AZD_PKT_CHANNELS-1:0] cs_drop_ch;
+  wire cs_drop_all;
+  wire cs_last_err;
 
   azd_rx_commit_scan u_scan (
       .clk(clk),
@@ -150,7 +159,11 @@ module azd_rx_commit (
       .cs_open(cs_open),
       .cs_open_lo(cs_open_lo),
       .cs_open_ch(cs_open_ch),
-      .cs_open_sop(cs_open_sop)
+      .cs_open_sop(cs_open_sop),
+      .cs_ack0(cs_ack0),
+      .cs_drop_ch(cs_drop_ch),
+      .cs_drop_all(cs_drop_all),
+      .cs_last_err(cs_last_err)
   );
 
   // hold buffer state
@@ -182,7 +195,11 @@ module azd_rx_commit (
   wire cm_emit = cm_head_ready && !cm_guard_roll && !cm_take_resume && !lm_peer_reset;
 
   // burst state at the start of the beat
-  wire cm_accept = cs_valid && !cs_abort && (!cm_waiting || cs_resume);
+  // c2c takes no beat while the link is down, and the drop of the link acts as an error that
+  // names every channel, because whole packets can be lost meanwhile
+  reg cm_link_q;
+  wire cm_link_drop = (C2C != 0) && cm_link_q && !lm_link_up;
+  wire cm_accept = cs_valid && !cs_abort && (!cm_waiting || cs_resume) && (C2C == 0 || lm_link_up);
   wire [BST_W-1:0] cm_state = cs_resume ? cm_done_state : cm_spec_state;
   wire cm_open0 = cm_state[BST_OPEN];
 
@@ -265,7 +282,7 @@ module azd_rx_commit (
   // errors: replay in D2D, delivery of the covered words and an abort in C2C
   wire cm_orphan = cs_data0 && !cm_open0;
   wire cm_overflow = cm_tail_new && !cs_closed[0] && (cm_pend_count >= PEND_MAX[PEND_W-1:0]);
-  wire cm_pend_new = cm_tail_new && !cm_overflow;
+  wire cm_pend_new = cm_tail_new && !cm_overflow && !cm_link_drop;
   wire cm_fault = cm_accept && (cs_err || cm_overflow || (BUILD != AZD_BUILD_C2C && cm_orphan));
   wire cm_error_roll = (BUILD != AZD_BUILD_C2C) && ((cs_abort && !cm_waiting) || cm_fault);
 
@@ -273,9 +290,19 @@ module azd_rx_commit (
   // while the commit count runs on for the retry receiver's offset
   wire cm_peer_roll = (BUILD != AZD_BUILD_C2C) && lm_peer_reset && !cm_waiting;
   wire cm_roll = cm_error_roll || cm_guard_roll || cm_peer_roll;
-  wire cm_write = cm_accept && !cm_roll && !lm_peer_reset;
-  wire cm_resolve = cm_write && cs_closed[0];
-  wire cm_discard = cm_write && !cs_closed[0] && cm_fault;
+  wire cm_write = (cm_accept && !cm_roll && !lm_peer_reset) || cm_link_drop;
+  wire cm_resolve = cm_write && cs_closed[0] && !cm_link_drop;
+  wire cm_discard = (cm_write && !cs_closed[0] && cm_fault) || cm_link_drop;
+
+  // c2c: channels whose next packet must carry the flag, because a packet of theirs may have
+  // been lost; cm_lost marks an error not yet followed by a good burst or idle word
+  reg cm_lost;
+  wire [AZD_PKT_CHANNELS-1:0] cm_ack0_hot = {{AZD_PKT_CHANNELS - 1{1'b0}}, 1'b1} << cs_ack0[AZD_CH_W-2:0];
+  wire cm_ack0_named = cs_ack0[AZD_SEQ_W-1] && !cs_ack0[AZD_CH_W-1];
+  wire [AZD_PKT_CHANNELS-1:0] cm_taint_new = ({AZD_PKT_CHANNELS{cs_err}} & cs_drop_ch) |
+      ({AZD_PKT_CHANNELS{cm_lost && cs_closed[0] && cm_ack0_named}} & cm_ack0_hot);
+  wire cm_taint_all_new = (cs_err && cs_drop_all) || (cm_lost && cs_err && !cs_closed[0]) ||
+      cm_overflow;
 
   reg [ENT_W-1:0] cm_new_entry;
   always @* begin
@@ -286,11 +313,20 @@ module azd_rx_commit (
     cm_new_entry[ENT_ABORT] = cm_fault;
     cm_new_entry[ENT_SEQ+:AZD_SEQ_W] = cs_seq;
     cm_new_entry[ENT_STATE+:BST_W] = cm_end_state;
+    if (C2C != 0) begin
+      cm_new_entry[ENT_TAINT+:AZD_PKT_CHANNELS] = cm_taint_new;
+      cm_new_entry[ENT_TALL] = cm_taint_all_new;
+    end
     if (cm_overflow) begin
       cm_new_entry[ENT_STATE+BST_OPEN] = 1'b0;
       cm_new_entry[ENT_SEG+:SLOTS*SEG_W] = {SLOTS * SEG_W{1'b0}};
       cm_new_entry[ENT_USE+:SLOTS*AZD_SLICES] = {SLOTS * AZD_SLICES{1'b0}};
       cm_new_entry[ENT_TAIL+:SLOTS] = {SLOTS{1'b0}};
+    end
+    if (cm_link_drop) begin
+      cm_new_entry = {ENT_W{1'b0}};
+      cm_new_entry[ENT_ABORT] = 1'b1;
+      cm_new_entry[ENT_TALL] = 1'b1;
     end
   end
 
@@ -316,7 +352,13 @@ module azd_rx_commit (
       cm_commit_seq <= {AZD_SEQ_W{1'b0}};
       cm_rollback <= 1'b0;
       cm_guard <= 1'b0;
+      cm_link_q <= 1'b0;
+      cm_lost <= 1'b0;
     end else begin
+      cm_link_q <= lm_link_up;
+      if (cm_link_drop) cm_lost <= 1'b0;
+      else if (cm_write && (C2C != 0)) cm_lost <= cs_err ? cs_last_err : cm_lost && !cs_closed[0];
+
       cm_rollback <= cm_roll;
       cm_guard <= cm_guard_roll && !cm_error_roll && !lm_peer_reset;
       if (cm_emit) begin
@@ -400,10 +442,14 @@ module azd_rx_commit (
   // commit bus, one cycle after the emission decision
   reg [SLOTS*SEG_W-1:0] cm_out_segs;
   reg cm_out_abort;
+  reg [AZD_PKT_CHANNELS-1:0] cm_taint;
+  reg [AZD_PKT_CHANNELS-1:0] cm_taint_nxt;
+  reg [AZD_CH_W-1:0] cm_out_ch;
 
   always @* begin
     cm_out_segs  = cm_head_entry[ENT_SEG+:SLOTS*SEG_W];
     cm_out_abort = cm_head_entry[ENT_ABORT];
+    cm_taint_nxt = cm_taint;
     for (k = 0; k < SLOTS; k = k + 1) begin
       // a discarded tail and, in C2C, segments that would overflow their slice are dropped
       if ((cm_strip[cm_head] && cm_head_entry[ENT_TAIL+k]) ||
@@ -411,6 +457,25 @@ module azd_rx_commit (
         cm_out_segs[k*SEG_W+SEG_V] = 1'b0;
     end
     if (BUILD == AZD_BUILD_C2C && cm_guard_hit) cm_out_abort = 1'b1;
+
+    // c2c: the first packet to end on a named channel takes the flag, then the names of this beat
+    if (C2C != 0) begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        cm_out_ch = cm_out_segs[k*SEG_W+SEG_CH+:AZD_CH_W];
+        if (cm_out_segs[k*SEG_W+SEG_V] && cm_out_segs[k*SEG_W+SEG_EOP] &&
+            !cm_out_ch[AZD_CH_W-1] && cm_taint_nxt[cm_out_ch[AZD_CH_W-2:0]]) begin
+          cm_out_segs[k*SEG_W+SEG_ERR] = 1'b1;
+          cm_taint_nxt[cm_out_ch[AZD_CH_W-2:0]] = 1'b0;
+        end
+      end
+      if (cm_head_entry[ENT_TALL] || cm_guard_hit) cm_taint_nxt = {AZD_PKT_CHANNELS{1'b1}};
+      cm_taint_nxt = cm_taint_nxt | cm_head_entry[ENT_TAINT+:AZD_PKT_CHANNELS];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cm_taint <= {AZD_PKT_CHANNELS{1'b0}};
+    else if (cm_emit) cm_taint <= cm_taint_nxt;
   end
 
   always @(posedge clk or negedge rst_n) begin

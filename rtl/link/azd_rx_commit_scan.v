@@ -25,7 +25,11 @@ module azd_rx_commit_scan (
     cs_open,
     cs_open_lo,
     cs_open_ch,
-    cs_open_sop
+    cs_open_sop,
+    cs_ack0,
+    cs_drop_ch,
+    cs_drop_all,
+    cs_last_err
 );
 
   `include "azd_defs.vh"
@@ -63,6 +67,10 @@ module azd_rx_commit_scan (
   output reg [SLOTS*N_W-1:N_W] cs_open_lo;
   output reg [SLOTS*AZD_CH_W-1:AZD_CH_W] cs_open_ch;
   output reg [SLOTS-1:1] cs_open_sop;
+  output reg [AZD_SEQ_W-1:0] cs_ack0;
+  output reg [AZD_PKT_CHANNELS-1:0] cs_drop_ch;
+  output reg cs_drop_all;
+  output reg cs_last_err;
 
   function automatic [WORDS-1:0] upto;
     input [WORDS-1:0] v;
@@ -152,6 +160,7 @@ module azd_rx_commit_scan (
   reg [WORDS-1:0] cs_burst2_s1;
   reg [WORDS-1:0] cs_after1_s1;
   reg [WORDS-1:0] cs_after2_s1;
+  reg [WORDS-1:0] cs_bursts_s1;
 
   // a beat of link words only is left out, it neither commits nor carries data, and beats
   // still in flight at a peer reset belong to the old epoch
@@ -177,6 +186,7 @@ module azd_rx_commit_scan (
     cs_burst2_s1 <= cs_second_burst;
     cs_after1_s1 <= upto(cs_first_burst) << 1;
     cs_after2_s1 <= upto(cs_second_burst) << 1;
+    cs_bursts_s1 <= cs_burst;
   end
 
   // closing words of the three slots, cut at the first error
@@ -210,6 +220,50 @@ module azd_rx_commit_scan (
       cs_sop1 = cs_sop1 | (cs_burst1_s1[i] & cs_data_s1[i*AZD_WORD_W+AZD_CW_SOP]);
       cs_sop2 = cs_sop2 | (cs_burst2_s1[i] & cs_data_s1[i*AZD_WORD_W+AZD_CW_SOP]);
     end
+  end
+
+  // c2c: what the words from the first error on name, and whether two errors meet with no good
+  // burst or idle word between them
+  wire [WORDS-1:0] cs_dropped = upto(cs_err_s1);
+  reg [AZD_PKT_CHANNELS-1:0] cs_named;
+  reg [AZD_SEQ_W-1:0] cs_ack_w;
+  reg [AZD_CH_W-1:0] cs_ch_w;
+  reg [AZD_SEQ_W-1:0] cs_ack_first;
+  reg [WORDS-1:0] cs_ev_set;
+  reg [WORDS-1:0] cs_ev_err;
+  reg [WORDS-1:0] cs_ev_set_n;
+  reg [WORDS-1:0] cs_ev_err_n;
+
+  always @* begin
+    cs_named = {AZD_PKT_CHANNELS{1'b0}};
+    cs_ack_first = {AZD_SEQ_W{1'b0}};
+    for (i = 0; i < WORDS; i = i + 1) begin
+      cs_ack_w = cs_data_s1[i*AZD_WORD_W+AZD_CW_ACK_LO+:AZD_SEQ_W];
+      cs_ch_w  = cs_data_s1[i*AZD_WORD_W+AZD_CW_CHAN_LO+:AZD_CH_W];
+      if (cs_dropped[i] && cs_bursts_s1[i] && !cs_ch_w[AZD_CH_W-1])
+        cs_named[cs_ch_w[AZD_CH_W-2:0]] = 1'b1;
+      if (cs_dropped[i] && cs_close_s1[i] && cs_ack_w[AZD_SEQ_W-1] && !cs_ack_w[AZD_CH_W-1])
+        cs_named[cs_ack_w[AZD_CH_W-2:0]] = 1'b1;
+      if (cs_close0[i]) cs_ack_first = cs_ack_w;
+    end
+
+    // for each word, the kind of the nearest earlier event, error or good closing word
+    cs_ev_set = cs_err_s1 | cs_close_s1;
+    cs_ev_err = cs_err_s1;
+    for (s = 1; s < WORDS; s = s * 2) begin
+      cs_ev_set_n = cs_ev_set | (cs_ev_set << s);
+      cs_ev_err_n = cs_ev_err;
+      for (i = s; i < WORDS; i = i + 1) if (!cs_ev_set[i]) cs_ev_err_n[i] = cs_ev_err[i-s];
+      cs_ev_set = cs_ev_set_n;
+      cs_ev_err = cs_ev_err_n;
+    end
+  end
+
+  always @(posedge clk) begin
+    cs_ack0 <= cs_ack_first;
+    cs_drop_ch <= cs_named;
+    cs_drop_all <= |(cs_err_s1 & (cs_ev_err << 1) & (cs_ev_set << 1));
+    cs_last_err <= cs_ev_err[WORDS-1] & cs_ev_set[WORDS-1];
   end
 
   always @(posedge clk or negedge rst_n) begin

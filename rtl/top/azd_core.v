@@ -875,6 +875,7 @@ module azd_core (
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
       .lm_peer_reset(lm_peer_reset),
+      .lm_link_up(lm_link_up),
       .rs_room(rs_room),
       .cw_valid(cw_valid),
       .cw_data(cw_data),
