@@ -324,6 +324,7 @@ module azd_oob_model
       if (both) begin
         in_round[decoder] = 1;
         round_start[decoder] = cycle;
+        store(decoder, 0, first_data[decoder], data);
         period[decoder] = 1;
       end
       return;
@@ -335,12 +336,14 @@ module azd_oob_model
         return;
       end
       round_start[decoder] = cycle;
+      store(decoder, 0, first_data[decoder], data);
       period[decoder] = 1;
       return;
     end
     if (both) begin
       failure(decoder, sender_active, $sformatf("FC_SYNC in period %0d", period[decoder]));
       round_start[decoder] = cycle;
+      store(decoder, 0, first_data[decoder], data);
       period[decoder] = 1;
       return;
     end
@@ -349,7 +352,7 @@ module azd_oob_model
       in_round[decoder] = 0;
       return;
     end
-    store(decoder, period[decoder] - 1, first_data[decoder], data);
+    store(decoder, period[decoder], first_data[decoder], data);
     period[decoder]++;
     if (period[decoder] == RoundBits / 2) begin
       round_done(decoder);
