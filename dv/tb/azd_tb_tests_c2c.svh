@@ -372,88 +372,44 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
   endtask
 
   // the second review's case 2: a payload error in channel 5's burst, so the word that closes it and opens
-  // channel 7's single-burst packet fails CRC24
-  bit [AZD_BEAT_W-1:0] target_beat;
-  bit [AZD_BEAT_WORDS-1:0] target_ctrl;
-  int target_word = -1;
+  // channel 7's single-burst packet fails CRC24. The packer output runs whole beats ahead of the lanes, so
+  // once the pattern shows there, a bit error is aimed at the next data block on the lane of channel 5's
+  // last data word; on a link carrying nothing else that block is one of channel 5's.
   bit target_found = 0;
-  bit target_done = 0;
   bit repeat_armed = 0;
-  bit adv_seen = 0;
-  bit forcing = 0;
-  bit [AZD_BEAT_W-1:0] prev_beat;
-  bit [AZD_BEAT_WORDS-1:0] prev_ctrl;
-  int prev_ch5_word = -1;
+  int target_lane = -1;
   int open_channel = -1;
+  int prev_ch5_word = -1;
   longint unsigned inject_cycle = 0;
-
-  always @(posedge clk) adv_seen <= side_a.g_c2c.u_dut.u_core.map_tx_adv;
-
-  function automatic bit data_match(bit [AZD_BEAT_W-1:0] a, bit [AZD_BEAT_WORDS-1:0] a_ctrl,
-                                    bit [AZD_BEAT_W-1:0] b, bit [AZD_BEAT_WORDS-1:0] b_ctrl);
-    if (a_ctrl != b_ctrl) return 0;
-    for (int i = 0; i < AZD_BEAT_WORDS; i++) if (!a_ctrl[i] && a[64*i+:64] != b[64*i+:64]) return 0;
-    return 1;
-  endfunction
 
   always @(negedge clk) begin
     bit [AZD_BEAT_W-1:0] beat;
     bit [AZD_BEAT_WORDS-1:0] ctrl;
     bit [63:0] word;
     int last_ch5_word;
-    bit last_in_prev;
-    if (repeat_armed && side_a.dut_active) begin
-      // find the pattern at the packer output, which runs ahead of the stamp by whole beats
-      if (pk_valid[0] && !target_found) begin
-        beat = pk_data[0];
-        ctrl = pk_ctrl[0];
-        last_ch5_word = -1;
-        for (int i = 0; i < AZD_BEAT_WORDS && !target_found; i++) begin
-          word = beat[64*i+:64];
-          if (!ctrl[i]) begin
-            if (open_channel == 5) last_ch5_word = i;
-            continue;
-          end
-          if (word[63:62] == 2'b11 && word[AZD_CW_SOP] && word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] == 7 &&
-              open_channel == 5 && (last_ch5_word >= 0 || prev_ch5_word >= 0)) begin
-            target_found = 1;
-            if (last_ch5_word >= 0) begin
-              target_beat = beat;
-              target_ctrl = ctrl;
-              target_word = last_ch5_word;
-            end else begin
-              target_beat = prev_beat;
-              target_ctrl = prev_ctrl;
-              target_word = prev_ch5_word;
-            end
-            $display("channel repeat: pattern at the packer at cycle %0d, payload word %0d of its beat",
-                     cycle, target_word);
-          end
-          if (word[63:62] == 2'b11) open_channel = int'(word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO]);
-          else if (word[63:61] == AZD_CW_IDLE) open_channel = -1;
+    if (repeat_armed && side_a.dut_active && pk_valid[0] && !target_found) begin
+      beat = pk_data[0];
+      ctrl = pk_ctrl[0];
+      last_ch5_word = -1;
+      for (int i = 0; i < AZD_BEAT_WORDS && !target_found; i++) begin
+        word = beat[64*i+:64];
+        if (!ctrl[i]) begin
+          if (open_channel == 5) last_ch5_word = i;
+          continue;
         end
-        prev_beat = beat;
-        prev_ctrl = ctrl;
-        prev_ch5_word = last_ch5_word;
-      end
-
-      // flip one bit of that payload word while the stamped beat waits at the lane map
-      if (adv_seen) begin
-        if (forcing) begin
-          release side_a.g_c2c.u_dut.u_core.st_beat_data;
-          forcing = 0;
-          target_done = 1;
-          repeat_armed = 0;
-        end else if (target_found && !target_done &&
-                     data_match(side_a.g_c2c.u_dut.u_core.st_beat_data,
-                                side_a.g_c2c.u_dut.u_core.st_beat_ctrl, target_beat, target_ctrl)) begin
-          beat = side_a.g_c2c.u_dut.u_core.st_beat_data;
-          beat[64*target_word+5] ^= 1'b1;
-          force side_a.g_c2c.u_dut.u_core.st_beat_data = beat;
-          forcing = 1;
+        if (word[63:62] == 2'b11 && word[AZD_CW_SOP] && word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] == 7 &&
+            open_channel == 5 && (last_ch5_word >= 0 || prev_ch5_word >= 0)) begin
+          target_found = 1;
+          target_lane = (last_ch5_word >= 0 ? last_ch5_word : prev_ch5_word) % Lanes;
+          phy_ab.flip_block_bit(target_lane, AZD_FRM_DATA, 0, 5);
           inject_cycle = cycle;
+          $display("channel repeat: pattern at the packer at cycle %0d, bit error aimed at lane %0d",
+                   cycle, target_lane);
         end
+        if (word[63:62] == 2'b11) open_channel = int'(word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO]);
+        else if (word[63:61] == AZD_CW_IDLE) open_channel = -1;
       end
+      prev_ch5_word = last_ch5_word;
     end
   end
 
@@ -465,9 +421,10 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     refm.shape_check = 0;
     refm.flag_allowed[0] = 1;
     set_sources(0, 0, 0, 0);
+    phy_ab.retimer_all(1, 0, 0);
     repeat_armed = 1;
     start = cycle;
-    while (!target_done) begin
+    while (!target_found) begin
       if (cycle - start > 200000) fail_now("channel 5 burst never closed by channel 7's burst word");
       send(0, 5, 160);
       send(0, 7, 96);
@@ -475,10 +432,10 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
       // packets delivered before the error are not part of the case
       if (!target_found) c2c_drain(20000);
     end
-    refm.flag_allowed[0] = 1;
     error_free = 0;
     repeat (2000) @(posedge clk);
-    $display("channel repeat: payload word flipped at cycle %0d", inject_cycle);
+    if (phy_ab.total_flips() != 1) fail_now($sformatf("%0d bit errors applied, expected 1", phy_ab.total_flips()));
+    $display("channel repeat: bit error applied on lane %0d", target_lane);
 
     // the next packets of both channels: channel 7's is flagged since its first packet was lost
     flagged_before[0] = refm.flagged_on[0][5];
@@ -685,6 +642,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     link_ok[0] = 0;
     link_ok[1] = 0;
     reset_assert(0);
+    $display("side a core reset from cycle %0d", cycle);
     repeat (3 * round_cycles) @(posedge clk);
     if (g_oob.oob.sent_cal[0] != '0 || cycle - g_oob.oob.sent_end[0] > round_cycles)
       fail_now($sformatf("side a sends %h on FC_DATA with its core in reset, last round at cycle %0d",
