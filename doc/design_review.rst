@@ -55,8 +55,12 @@ A covering test marked as not yet written is in the plan of
      - overflow
      - Calendar age rule: every flow-controlled channel is XOFF after
        CAL_TIMEOUT without a good round or while the own receiver is not
-       aligned.
-     - top_reverse_stuck_stall (not yet written), top_c2c_reset_domains (not yet written)
+       aligned. In C2C a CRC4 failure, a missing or misplaced FC_SYNC and a
+       reset of the receive domain force every channel XOFF at once, until
+       a good round reaches the core.
+     - top_reverse_stuck_stall (not yet written), top_c2c_reset_domains,
+       top_c2c_oob_faults, oob_fc bench (oob_sync_errors,
+       oob_reset_domains)
    * - R6
      - A pool sits just below its threshold when an error stops commits. The
        transmitter keeps sending, and after the replay about 200 beats
@@ -80,13 +84,16 @@ A covering test marked as not yet written is in the plan of
      - undetected corruption
      - A C2C error closes every open packet with the flag, and bursts that
        do not fit the open or closed state start or close flagged packets.
-     - top_c2c_errors (not yet written)
+     - top_c2c_errors (seeds 1 to 3)
    * - R9
      - C2C with a stalled sink. At one out-of-band bit per clock the loop was
        longer than the pool.
      - overflow
-     - Two bits per FC_CLK period, and C2C thresholds from their own loop.
-     - top_c2c_sink_stall (not yet written)
+     - Two bits per FC_CLK period, and C2C thresholds from their own loop
+       as built: 412 cycles with the measured out-of-band part, so 214 rows
+       of headroom and POOL_THRESH.XOFF 298.
+     - oob_fc bench (oob_loop, the out-of-band part measured),
+       top_c2c_sink_stall
    * - R10
      - Two BurstMax visits are read in one cycle, and a doorbell arriving a
        cycle later waited behind both and the read pipeline.
@@ -127,8 +134,11 @@ A covering test marked as not yet written is in the plan of
        no flag.
      - undetected loss
      - Burst and idle words repeat the channel of the burst they close in
-       the acknowledge field, and that data is delivered flagged.
-     - top_c2c_channel_repeat (not yet written)
+       the acknowledge field. The next packet to end on a channel named by
+       a good word among the discarded words, or by the first good word
+       after the error, is flagged, and two errors with no good word
+       between them flag the next packet of every channel.
+     - top_c2c_channel_repeat
    * - C3
      - A side is reset and comes back with the same epoch it sent before,
        since it cannot remember it. The far side saw no change and kept the

@@ -21,7 +21,7 @@ Receive buffers
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
 slice pool, D2D        512          rows   318        194        128
-slice pool, C2C        512          rows   198        314        256
+slice pool, C2C        512          rows   214        298        256
 AXI request buffer     8192         words  5088       3104       2560
 doorbell buffer        512          words  413 max    96         64
 AXI response buffer    3072         words  reserved   none       none
@@ -61,7 +61,7 @@ loop at one beat per two cycles in the 8-lane map.
 
 With the budgets ``H = 8`` and ``T = 150`` the D2D sum is ``U + 158`` beats.
 A pool takes at most one row per beat, so its headroom is 318 rows in D2D
-and 198 rows in C2C. The AXI request buffer takes up to 16 words per beat,
+and 214 rows in C2C, where ``T`` is the loop as built below. The AXI request buffer takes up to 16 words per beat,
 so its headroom is ``16 x 318 = 5088`` words. A beat holds at most one
 doorbell, so the doorbell buffer needs ``U + 158`` words, at most 413 with
 ``U = 255``.
@@ -107,25 +107,37 @@ arrive in the loop and the 16-lane figures cover it.
 C2C loop
 ~~~~~~~~
 
+The C2C thresholds come from the loop as built. The out-of-band part, from a
+change of the states offered to ``azd_oob_fc_tx`` to the good round that
+carries it reaching the far core, is measured by the ``oob_fc`` bench
+(``oob_loop`` and ``oob_loop_b``, 80 random changes with ``fc_clk`` drifting
+by up to 3000 ppm), and its worst case was 327 cycles. The other steps are
+the pipeline figures of :doc:`pipeline`, with the 11 cycles by which the
+forward path exceeds its budget.
+
 ==========================================================  =======
 Step                                                        Cycles
 ==========================================================  =======
 pool count updated and compared                             4
-handshake into the ``fc_clk`` domain, 3 periods             12
-wait for the next round and send it, 68 periods             272
-CRC4 check and handshake into the core clock                11
+out-of-band part, measured worst case                       327
 calendar entry to ``fc_xon`` and sampled by the scheduler   3
 stamp for beats past the gate                               4
-stamp to CRC24 check, 8-lane map                            58
+stamp to CRC24 check, 8-lane map, as built                  69
 commit and pool write                                       5
-total, budget 380                                           369
+total                                                       412
 ==========================================================  =======
 
-The out-of-band transmitter samples the states at the start of each round. A
-change that just misses one start waits a round and is then sent in the
-next, and the receiver accepts a calendar only after its CRC4, so the worst
-case is two rounds. At one beat per two cycles the loop brings 190 beats,
-and with ``H`` the headroom is 198 rows.
+The out-of-band part holds up to 12 ``fc_clk`` periods for the states to
+reach the transmitter, up to one round of waiting for the next round start,
+the round itself, and the check and crossing on the far side. At one beat
+per two cycles the loop brings 206 beats, and with ``H`` the headroom is 214
+rows, so POOL_THRESH.XOFF is 298.
+
+The ``top_c2c_sink_stall`` test checks the result: with every sink of one
+side stalled under uniform 64 to 1518-byte traffic on all channels, the
+pools peaked 105 rows past the threshold (``make test``, seed 1, with the
+earlier threshold of 314). The figure is below the headroom because a beat
+carries words of both slices only part of the time.
 
 Transmitter
 -----------
@@ -181,9 +193,9 @@ being freed, and with short bursts packed into one row the limit can act at
 a third of SHARE_LIMIT.
 
 Without receive errors a channel gains at most ``H + T`` rows after it
-passes its limit (158 in D2D, 198 in C2C). With the reset values a single
+passes its limit (158 in D2D, 214 in C2C). With the reset values a single
 stalled channel therefore stays below POOL_THRESH.XOFF (182 against 194 in
-D2D, 222 against 314 in C2C), and the other channels of its slice keep
+D2D, 238 against 298 in C2C), and the other channels of its slice keep
 flowing. After a replay it can take its slice past the threshold until its
 sink resumes. The limit is a fairness measure, and the pool threshold alone
 guarantees that no pool overflows.

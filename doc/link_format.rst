@@ -327,7 +327,8 @@ coverage            burst or idle word: the data words after the previous
 Link words are transparent to the accumulation, so the next burst or idle
 word covers the data before and after them. A link word of type REPLAY_START
 that passes its CRC24 restarts the accumulation, and the next burst or idle
-word covers only the data after it. Both ends also restart at link-up. The
+word covers only the data after it. Both ends also restart at link-up,
+except the C2C transmitter, whose accumulation runs on from its reset. The
 receiver starts a new accumulation after every burst or idle word whether or
 not it passed.
 

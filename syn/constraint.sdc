@@ -34,6 +34,13 @@ if {[llength [get_ports -quiet fc_clk]] > 0} {
   create_clock -name fc_rx_clk -period $fc_period [get_ports fc_rx_clk]
   create_generated_clock -name fc_tx_clk -source [get_ports fc_clk] \
     -divide_by 1 [get_ports fc_tx_clk]
+
+  # Every signal between these domains passes an azd_sync chain or the data
+  # register of an azd_sync_handshake, whose request is synchronized. The data
+  # register holds still from before its request rises until the destination
+  # has captured it, at least two destination clocks later, so the data paths
+  # only need to arrive within those two clocks, which the placement of the
+  # small wrappers gives without a constraint of their own.
   set_clock_groups -asynchronous -group core_clk -group {fc_clk fc_tx_clk} \
     -group fc_rx_clk
 
@@ -56,7 +63,9 @@ if {[llength [get_ports -quiet fc_clk]] > 0} {
       -add_delay $fc_tx_data
   }
 
-  # domain resets are released through their own reset synchronizers
+  # Domain resets are released through their own reset synchronizers. The
+  # receive-domain reset is also sampled by a synchronizer on the core clock,
+  # which the clock groups above cover.
   set_input_delay -max $io_max -clock fc_clk [get_ports fc_rst_n]
   set_input_delay -min $in_min -clock fc_clk [get_ports fc_rst_n]
   set_input_delay -max $io_max -clock fc_rx_clk [get_ports fc_rx_rst_n]

@@ -223,7 +223,9 @@ module azd_ctrl_stamp (
 
   always @(posedge clk) begin
     if (map_tx_adv) begin
-      st_restart_s1 <= ~lm_link_up;
+      // c2c has no link beat to mark a restart; while its link is down the scheduler is held at
+      // XOFF and idle words follow the bursts in flight, so the accumulation simply runs on
+      st_restart_s1 <= (BUILD != AZD_BUILD_C2C) && ~lm_link_up;
       st_data_s1 <= st_fill;
       st_ctrl_s1 <= rt_beat_ctrl;
       st_seg_s1 <= st_burst | st_idle;

@@ -299,7 +299,25 @@ module azd_rx_commit (
   reg cm_lost;
   wire [AZD_PKT_CHANNELS-1:0] cm_ack0_hot = {{AZD_PKT_CHANNELS - 1{1'b0}}, 1'b1} << cs_ack0[AZD_CH_W-2:0];
   wire cm_ack0_named = cs_ack0[AZD_SEQ_W-1] && !cs_ack0[AZD_CH_W-1];
+  // the burst open where the error cuts the beat loses its held and cut words, and with them a
+  // whole packet when its SOP is among them
+  reg [AZD_CH_W-1:0] cm_cut_ch;
+  reg cm_cut_v;
+
+  always @* begin
+    cm_cut_v  = 1'b0;
+    cm_cut_ch = cm_state[BST_CH+:AZD_CH_W];
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (cm_tail_slot[k]) begin
+        cm_cut_v  = 1'b1;
+        cm_cut_ch = (k == 0) ? cm_state[BST_CH+:AZD_CH_W] : cs_open_ch[k*AZD_CH_W+:AZD_CH_W];
+      end
+    end
+  end
+
+  wire [AZD_PKT_CHANNELS-1:0] cm_cut_hot = {{AZD_PKT_CHANNELS - 1{1'b0}}, 1'b1} << cm_cut_ch[AZD_CH_W-2:0];
   wire [AZD_PKT_CHANNELS-1:0] cm_taint_new = ({AZD_PKT_CHANNELS{cs_err}} & cs_drop_ch) |
+      ({AZD_PKT_CHANNELS{cs_err && cm_cut_v && !cm_cut_ch[AZD_CH_W-1]}} & cm_cut_hot) |
       ({AZD_PKT_CHANNELS{cm_lost && cs_closed[0] && cm_ack0_named}} & cm_ack0_hot);
   wire cm_taint_all_new = (cs_err && cs_drop_all) || (cm_lost && cs_err && !cs_closed[0]) ||
       cm_overflow;

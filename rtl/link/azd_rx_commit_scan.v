@@ -127,8 +127,9 @@ module azd_rx_commit_scan (
   reg [WORDS-1:0] cs_next_idle;
   reg [WORDS-1:0] cs_orphan;
 
+  // a failed word ends the idle stretch too, since the data after it has an unknown owner
   always @* begin
-    cs_scan_set  = cs_burst | cs_idle;
+    cs_scan_set  = cs_burst | cs_idle | cs_bad;
     cs_scan_idle = cs_idle;
     for (s = 1; s < WORDS; s = s * 2) begin
       cs_next_set  = cs_scan_set | (cs_scan_set << s);

@@ -90,7 +90,7 @@ module azd_regs (
   localparam [7:0] UNACK_RESET = AZD_UNACK_LIMIT_DEFAULT[7:0];
   localparam [TMO_W-1:0] RETRY_TMO_RESET = 16'd512;
   localparam [TMO_W-1:0] ACK_TMO_RESET = 16'd1024;
-  localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? 10'd194 : 10'd314;
+  localparam [POOL_W-1:0] POOL_XOFF_RESET = IS_D2D ? 10'd194 : 10'd298;
   localparam [POOL_W-1:0] POOL_XON_RESET = IS_D2D ? 10'd128 : 10'd256;
   localparam [POOL_W-1:0] SHARE_RESET = 10'd24;
   localparam [THR_W-1:0] PROTO_XOFF_RESET = IS_D2D ? 12'd3104 : 12'd0;

@@ -34,6 +34,13 @@ eight lanes with out-of-band flow control and no replay.
   acknowledges in the control words, link beats for retry requests.
 - Per-slice reassembly pools that forward each committed burst at once.
 - APB registers, 22 event counters and an interrupt.
+- C2C build (`azd_c2c_top`): the same core on 8 lanes with packet channels
+  only and no replay. Flow control travels out of band on FC_CLK, FC_DATA and
+  FC_SYNC at 90 MHz, two calendar entries per period with a CRC4, and a
+  failed round, a missing or misplaced FC_SYNC or a reset of the receive
+  domain holds every channel at XOFF until a good round arrives. Corrupted
+  packets are delivered with the error flag on EOP, and a packet lost to an
+  error is followed by a flagged packet on its channel.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/index.rst`. The port and register reference is `doc/interface.rst`. The
@@ -43,7 +50,7 @@ software register header is `sw/azd_regs.h`.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | Verilog-2005 RTL, one module per file, `rtl/include/` localparam files, `rtl/checkers/` bound SystemVerilog checkers, `rtl/d2d.f` file list |
+| `rtl/` | Verilog-2005 RTL, one module per file, `rtl/include/` localparam files, `rtl/checkers/` bound SystemVerilog checkers, `rtl/d2d.f` and `rtl/c2c.f` file lists |
 | `dv/` | unit benches in `dv/unit/`, the back-to-back top-level bench in `dv/tb/`, test lists, mutant table |
 | `doc/` | specification |
 | `model/` | Murphi models of the retry protocol |
@@ -108,8 +115,9 @@ fails, with its reason.
 - The AXI4 tunnel (`azd_axi_req`, `azd_axi_cpl`) and the doorbell unit
   (`azd_msg`) are not built. Their ports on `azd_d2d_top` are driven idle,
   and `top_smoke_tunnel` fails for that reason.
-- The C2C build (`azd_c2c_top` with the out-of-band flow-control units) has
-  its ports only. Lint, elaboration and tests run on the D2D build alone.
+- The C2C constraints put the three clocks in asynchronous groups. The
+  handshake data buses between them carry no maximum-delay constraint of
+  their own, and the C2C top has not been synthesized or timed.
 - The coverage and formal targets are not in CI yet; they join once every
   unit runs at the top level. The retry protocol is model-checked by
   `make model` outside CI.
