@@ -13,6 +13,8 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
   bit hold_enable = 0;
   bit hold_link_enable[2] = '{1, 1};
   bit link_ok[2] = '{0, 0};
+  // the forced XOFF of a link that was not up ends with a good round that starts after it is up
+  longint unsigned follow_from[2] = '{0, 0};
   bit hold_active[2] = '{0, 0};
   longint unsigned hold_since[2];
   longint unsigned seen_bad[2] = '{0, 0};
@@ -79,7 +81,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
         // each good round sets the scheduler states within the bound
         if (follow_at[l] != 0 && cycle >= follow_at[l]) begin
           follow_at[l] = 0;
-          if (link_ok[s]) begin
+          if (link_ok[s] && g_oob.oob.last_good_start[l] > follow_from[s]) begin
             followed_rounds[l]++;
             if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != follow_cal[l])
               oob_fail($sformatf(
@@ -149,10 +151,16 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
 
   // start-up failures of the out-of-band receivers are not counted against a test
   longint unsigned bad_base[2];
-  task automatic c2c_link_up();
-    link_up(40 * mf_len + 20000);
+  function automatic void links_up();
     link_ok[0] = 1;
     link_ok[1] = 1;
+    follow_from[0] = cycle;
+    follow_from[1] = cycle;
+  endfunction
+
+  task automatic c2c_link_up();
+    link_up(40 * mf_len + 20000);
+    links_up();
     hold_enable = 1;
     repeat (3 * round_cycles) @(posedge clk);
     for (int s = 0; s < 2; s++) begin
@@ -660,8 +668,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     configure_side(0);
     link_up(60 * mf_len + 30000);
     refm.close_loss_window(1);
-    link_ok[0] = 1;
-    link_ok[1] = 1;
+    links_up();
     repeat (4000) @(posedge clk);
     feeder_stop = 1;
     repeat (2000) @(posedge clk);
@@ -762,8 +769,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     reg_read(1, AZD_REG_LINK_STATUS, value);
     if (value[AZD_LS_LINK_FAIL]) fail_now("LINK_FAIL still set with the link up");
     if (side_b.irq) fail_now("irq high after LINK_FAIL was cleared");
-    link_ok[0] = 1;
-    link_ok[1] = 1;
+    links_up();
     repeat (4000) @(posedge clk);
     feeder_stop = 1;
     repeat (2000) @(posedge clk);
