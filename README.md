@@ -66,7 +66,7 @@ The test command is `make ci`. It runs:
   build;
 - `make elab`: Yosys with slang reads the design and checks for latches,
   combinational loops, undriven and multiply driven nets;
-- `make test`: every unit bench and the top-level bench, ending with an
+- `make test`: every unit bench and the top-level bench of each build, ending with an
   `N passed, N failed` line.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
@@ -92,9 +92,22 @@ directions.
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
 
+The C2C build is measured on its own 8 lanes, 61.02 bytes per cycle with the
+same configuration, with the two `fc_clk` inputs 470 and 421 ppm above 90 MHz
+and drifting by up to 300 ppm (seed 1).
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| C2C, uniform 64 to 1518-byte packets, all channels at XON | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
+| C2C, 64-byte packets, all channels | 88.9% | 85% | `make test` (top_c2c_rate_64) |
+| C2C pool peak with every sink of one side stalled, uniform 64 to 1518 bytes | 419 of 512 rows, 121 past POOL_THRESH.XOFF | no overflow | `make test` (top_c2c_sink_stall) |
+
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
-disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
+disparity bound. In C2C
+the scoreboard also requires every flagged packet to be whole words of one
+packet sent on its channel and every lost packet to be followed by a flagged
+packet on its channel. The error soak of `make test` runs two 50,000-cycle windows,
 not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
 runs the full length outside CI and was not run for this figure.
 
