@@ -66,8 +66,8 @@ The test command is `make ci`. It runs:
   build;
 - `make elab`: Yosys with slang reads the design and checks for latches,
   combinational loops, undriven and multiply driven nets;
-- `make test`: every unit bench and the top-level bench of each build, ending with an
-  `N passed, N failed` line.
+- `make test`: every unit bench and the top-level bench of each build,
+  ending with an `N passed, N failed` line.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
 `make synth` synthesizes and times a block on ASAP7, and `make pnr` takes
