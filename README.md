@@ -100,7 +100,7 @@ and drifting by up to 300 ppm (seed 1).
 | --- | --- | --- | --- |
 | C2C, uniform 64 to 1518-byte packets, all channels at XON | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
 | C2C, 64-byte packets, all channels | 88.9% | 85% | `make test` (top_c2c_rate_64) |
-| C2C pool peak with every sink of one side stalled, uniform 64 to 1518 bytes | 419 of 512 rows, 121 past POOL_THRESH.XOFF | no overflow | `make test` (top_c2c_sink_stall) |
+| C2C pool peak with every sink of one side stalled, uniform 64 to 1518 bytes | 419 of 512 rows (seed 1), 458 (seed 2, `fc_clk` -44 and -473 ppm); POOL_THRESH.XOFF 298 | no overflow | `make test` (top_c2c_sink_stall, top_c2c_sink_stall_s2) |
 
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
