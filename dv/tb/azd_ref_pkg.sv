@@ -29,21 +29,6 @@ package azd_ref_pkg;
     // axi tunnel: far memory as written through the tunnel, and reads awaiting data
     bit [7:0] far_memory[Directions][longint unsigned];
 
-    // C2C error-flagged delivery: a flagged packet is a run of whole words of one packet sent on its channel,
-    // and a packet may go missing only when a flagged packet follows it on its channel; an empty flagged
-    // packet names no packet, so it covers whatever is missing before the next delivery
-    bit c2c;
-    bit flag_allowed[Directions];
-    int flagged_since_good[Directions][AZD_PKT_CHANNELS];
-    bit cover_pending[Directions][AZD_PKT_CHANNELS];
-    int flagged_on[Directions][AZD_PKT_CHANNELS];
-    int head_used[Directions][AZD_PKT_CHANNELS];
-    longint unsigned c2c_missing[Directions];
-    longint unsigned c2c_flagged_bytes[Directions];
-    longint unsigned c2c_flagged_whole[Directions];
-    longint unsigned c2c_flagged_empty[Directions];
-    localparam int C2cSearch = 24;
-
     function new();
       next_id = 1;
       shape_check = 0;
@@ -58,20 +43,8 @@ package azd_ref_pkg;
         delivered_bytes[d] = 0;
         flagged_packets[d] = 0;
         lost_packets[d] = 0;
-        for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
-          shape_left[d][c] = 0;
-          flagged_since_good[d][c] = 0;
-          cover_pending[d][c] = 0;
-          flagged_on[d][c] = 0;
-          head_used[d][c] = 0;
-        end
-        flag_allowed[d] = 0;
-        c2c_missing[d] = 0;
-        c2c_flagged_bytes[d] = 0;
-        c2c_flagged_whole[d] = 0;
-        c2c_flagged_empty[d] = 0;
+        for (int c = 0; c < AZD_PKT_CHANNELS; c++) shape_left[d][c] = 0;
       end
-      c2c = 0;
     endfunction
 
     function void lane_burst(int dir, int channel, int words);
@@ -183,78 +156,20 @@ package azd_ref_pkg;
       return 0;
     endfunction
 
-    function void deliver(int dir, int channel, azd_pkt got, bit flagged, longint unsigned now);
-      azd_pkt head;
-      cycle = now;
-      if (c2c) begin
-        deliver_c2c(dir, channel, got, flagged);
-        return;
-      end
-      forever begin
-        if (expected[dir][channel].size() == 0) begin
-          fail($sformatf(
-               "dir %0d channel %0d: packet delivered with none expected (%0d bytes, flag %0d)",
-               dir,
-               channel,
-               got.data.size(),
-               flagged
-               ));
-          return;
-        end
-        head = expected[dir][channel][0];
-        if (!flagged && same(got, head)) begin
-          void'(expected[dir][channel].pop_front());
-          delivered_packets[dir]++;
-          delivered_bytes[dir] += got.data.size();
-          return;
-        end
-        if (flagged && head.lossable && part_of(got, head)) begin
-          void'(expected[dir][channel].pop_front());
-          flagged_packets[dir]++;
-          return;
-        end
-        if (head.lossable) begin
-          void'(expected[dir][channel].pop_front());
-          lost_packets[dir]++;
-          continue;
-        end
-        if (flagged)
-          fail($sformatf(
-               "dir %0d channel %0d: error flag on packet %s, %0d bytes delivered",
-               dir,
-               channel,
-               describe(
-                   head
-               ),
-               got.data.size()
-               ));
-        else if (got.data.size() > 4 && got.data[0] != head.data[0])
-          fail($sformatf(
-               "dir %0d channel %0d: expected packet %s, got another packet or a duplicate (%0d bytes)",
-               dir,
-               channel,
-               describe(
-                   head
-               ),
-               got.data.size()
-               ));
-        else
-          fail($sformatf(
-               "dir %0d channel %0d: packet %s delivered with %0d bytes, first difference at byte %0d",
-               dir,
-               channel,
-               describe(
-                   head
-               ),
-               got.data.size(),
-               first_difference(
-                   got, head
-               )
-               ));
-        void'(expected[dir][channel].pop_front());
-        return;
-      end
-    endfunction
+    // C2C error-flagged delivery: a flagged packet is a run of whole words of one packet sent on its channel,
+    // and a packet may go missing only when a flagged packet follows it on its channel; an empty flagged
+    // packet names no packet, so it covers whatever is missing before the next delivery
+    bit c2c = 0;
+    bit flag_allowed[Directions];
+    int flagged_since_good[Directions][AZD_PKT_CHANNELS];
+    bit cover_pending[Directions][AZD_PKT_CHANNELS];
+    int flagged_on[Directions][AZD_PKT_CHANNELS];
+    int head_used[Directions][AZD_PKT_CHANNELS];
+    longint unsigned c2c_missing[Directions];
+    longint unsigned c2c_flagged_bytes[Directions];
+    longint unsigned c2c_flagged_whole[Directions];
+    longint unsigned c2c_flagged_empty[Directions];
+    localparam int C2cSearch = 24;
 
     // offset of part in whole at a word boundary from first on; a part that stops short of the packet's end
     // holds whole words
@@ -405,6 +320,102 @@ package azd_ref_pkg;
       end else head_used[dir][channel] = offset + got.data.size();
     endfunction
 
+    // before final_check: packets left after a flagged packet on their channel, or delivered in part, are
+    // missing as the C2C rules allow
+    function void c2c_final();
+      for (int d = 0; d < Directions; d++)
+      for (int c = 0; c < AZD_PKT_CHANNELS; c++)
+      while (expected[d][c].size() != 0 && !expected[d][c][0].lossable &&
+             (cover_pending[d][c] || head_used[d][c] != 0)) begin
+        c2c_missing[d]++;
+        head_used[d][c] = 0;
+        void'(expected[d][c].pop_front());
+      end
+      for (int d = 0; d < Directions; d++)
+      $display(
+          "scoreboard dir %0d C2C: %0d flagged packets (%0d bytes, %0d whole packets, %0d empty), %0d packets missing beside a flagged packet",
+          d,
+          flagged_packets[d],
+          c2c_flagged_bytes[d],
+          c2c_flagged_whole[d],
+          c2c_flagged_empty[d],
+          c2c_missing[d]
+      );
+    endfunction
+
+    function void deliver(int dir, int channel, azd_pkt got, bit flagged, longint unsigned now);
+      azd_pkt head;
+      cycle = now;
+      if (c2c) begin
+        deliver_c2c(dir, channel, got, flagged);
+        return;
+      end
+      forever begin
+        if (expected[dir][channel].size() == 0) begin
+          fail($sformatf(
+               "dir %0d channel %0d: packet delivered with none expected (%0d bytes, flag %0d)",
+               dir,
+               channel,
+               got.data.size(),
+               flagged
+               ));
+          return;
+        end
+        head = expected[dir][channel][0];
+        if (!flagged && same(got, head)) begin
+          void'(expected[dir][channel].pop_front());
+          delivered_packets[dir]++;
+          delivered_bytes[dir] += got.data.size();
+          return;
+        end
+        if (flagged && head.lossable && part_of(got, head)) begin
+          void'(expected[dir][channel].pop_front());
+          flagged_packets[dir]++;
+          return;
+        end
+        if (head.lossable) begin
+          void'(expected[dir][channel].pop_front());
+          lost_packets[dir]++;
+          continue;
+        end
+        if (flagged)
+          fail($sformatf(
+               "dir %0d channel %0d: error flag on packet %s, %0d bytes delivered",
+               dir,
+               channel,
+               describe(
+                   head
+               ),
+               got.data.size()
+               ));
+        else if (got.data.size() > 4 && got.data[0] != head.data[0])
+          fail($sformatf(
+               "dir %0d channel %0d: expected packet %s, got another packet or a duplicate (%0d bytes)",
+               dir,
+               channel,
+               describe(
+                   head
+               ),
+               got.data.size()
+               ));
+        else
+          fail($sformatf(
+               "dir %0d channel %0d: packet %s delivered with %0d bytes, first difference at byte %0d",
+               dir,
+               channel,
+               describe(
+                   head
+               ),
+               got.data.size(),
+               first_difference(
+                   got, head
+               )
+               ));
+        void'(expected[dir][channel].pop_front());
+        return;
+      end
+    endfunction
+
     function int outstanding(int dir);
       int total = 0;
       for (int c = 0; c < AZD_PKT_CHANNELS; c++)
@@ -418,7 +429,6 @@ package azd_ref_pkg;
       for (int c = 0; c < AZD_PKT_CHANNELS; c++)
       foreach (expected[d][c][i]) begin
         if (expected[d][c][i].lossable) lost_packets[d]++;
-        else if (c2c && (cover_pending[d][c] || (i == 0 && head_used[d][c] != 0))) c2c_missing[d]++;
         else
           fail($sformatf(
                "dir %0d channel %0d: packet %s sent at cycle %0d never delivered",
@@ -444,17 +454,6 @@ package azd_ref_pkg;
           flagged_packets[d],
           lost_packets[d]
       );
-      if (c2c)
-        for (int d = 0; d < Directions; d++)
-        $display(
-            "scoreboard dir %0d C2C: %0d flagged packets (%0d bytes, %0d whole packets, %0d empty), %0d packets missing beside a flagged packet",
-            d,
-            flagged_packets[d],
-            c2c_flagged_bytes[d],
-            c2c_flagged_whole[d],
-            c2c_flagged_empty[d],
-            c2c_missing[d]
-        );
     endfunction
 
     // axi tunnel

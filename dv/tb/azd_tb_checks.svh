@@ -4,7 +4,12 @@ logic [AZD_CHANNELS-1:0] sched_xon[2];
 logic pk_valid[2];
 logic [AZD_BEAT_W-1:0] pk_data[2];
 logic [AZD_BEAT_WORDS-1:0] pk_ctrl[2];
+// the C2C file list sets the define, since Verilator resolves hierarchical names in unbuilt branches too
+`ifdef AZD_TB_C2C
+`include "azd_tb_paths_c2c.svh"
+`else
 `include "azd_tb_paths.svh"
+`endif
 
 azd_beat_dec #(
     .CHECK_FIELDS(0),

@@ -103,235 +103,238 @@ module azd_tb_side
   logic [AZD_APB_ADDR_W-1:0] paddr;
   logic [AZD_APB_DATA_W-1:0] pwdata, prdata;
 
-  if (BUILD == AZD_BUILD_D2D) begin : g_d2d
-    azd_d2d_top u_dut (
-        .clk(clk),
-        .rst_n(rst_n),
-        .phy_tx_data(phy_tx_data),
-        .phy_rx_data(phy_rx_data),
-        .phy_rx_lock(phy_rx_lock),
-        .s0_axis_tvalid(s0_tvalid),
-        .s0_axis_tready(s0_tready),
-        .s0_axis_tdata(s0_tdata),
-        .s0_axis_tkeep(s0_tkeep),
-        .s0_axis_tlast(s0_tlast),
-        .s0_axis_tdest(s0_tdest),
-        .s0_chan_space(s0_space),
-        .s1_axis_tvalid(s1_tvalid),
-        .s1_axis_tready(s1_tready),
-        .s1_axis_tdata(s1_tdata),
-        .s1_axis_tkeep(s1_tkeep),
-        .s1_axis_tlast(s1_tlast),
-        .s1_axis_tdest(s1_tdest),
-        .s1_chan_space(s1_space),
-        .m0_axis_tvalid(m0_tvalid),
-        .m0_axis_tready(m0_tready),
-        .m0_axis_tdata(m0_tdata),
-        .m0_axis_tkeep(m0_tkeep),
-        .m0_axis_tlast(m0_tlast),
-        .m0_axis_tdest(m0_tdest),
-        .m0_axis_tuser(m0_tuser),
-        .m0_chan_ready(m0_ready),
-        .m1_axis_tvalid(m1_tvalid),
-        .m1_axis_tready(m1_tready),
-        .m1_axis_tdata(m1_tdata),
-        .m1_axis_tkeep(m1_tkeep),
-        .m1_axis_tlast(m1_tlast),
-        .m1_axis_tdest(m1_tdest),
-        .m1_axis_tuser(m1_tuser),
-        .m1_chan_ready(m1_ready),
-        .s_axi_awvalid(s_awvalid),
-        .s_axi_awready(s_awready),
-        .s_axi_awid(s_awid),
-        .s_axi_awaddr(s_awaddr),
-        .s_axi_awlen(s_awlen),
-        .s_axi_awsize(s_awsize),
-        .s_axi_awburst(s_awburst),
-        .s_axi_awlock(1'b0),
-        .s_axi_awcache(4'd0),
-        .s_axi_awprot(3'd0),
-        .s_axi_awqos(4'd0),
-        .s_axi_wvalid(s_wvalid),
-        .s_axi_wready(s_wready),
-        .s_axi_wdata(s_wdata),
-        .s_axi_wstrb(s_wstrb),
-        .s_axi_wlast(s_wlast),
-        .s_axi_bvalid(s_bvalid),
-        .s_axi_bready(s_bready),
-        .s_axi_bid(s_bid),
-        .s_axi_bresp(s_bresp),
-        .s_axi_arvalid(s_arvalid),
-        .s_axi_arready(s_arready),
-        .s_axi_arid(s_arid),
-        .s_axi_araddr(s_araddr),
-        .s_axi_arlen(s_arlen),
-        .s_axi_arsize(s_arsize),
-        .s_axi_arburst(s_arburst),
-        .s_axi_arlock(1'b0),
-        .s_axi_arcache(4'd0),
-        .s_axi_arprot(3'd0),
-        .s_axi_arqos(4'd0),
-        .s_axi_rvalid(s_rvalid),
-        .s_axi_rready(s_rready),
-        .s_axi_rid(s_rid),
-        .s_axi_rdata(s_rdata),
-        .s_axi_rresp(s_rresp),
-        .s_axi_rlast(s_rlast),
-        .m_axi_awvalid(m_awvalid),
-        .m_axi_awready(m_awready),
-        .m_axi_awid(m_awid),
-        .m_axi_awaddr(m_awaddr),
-        .m_axi_awlen(m_awlen),
-        .m_axi_awsize(m_awsize),
-        .m_axi_awburst(m_awburst),
-        .m_axi_awlock(m_awlock),
-        .m_axi_awcache(m_awcache),
-        .m_axi_awprot(m_awprot),
-        .m_axi_awqos(m_awqos),
-        .m_axi_wvalid(m_wvalid),
-        .m_axi_wready(m_wready),
-        .m_axi_wdata(m_wdata),
-        .m_axi_wstrb(m_wstrb),
-        .m_axi_wlast(m_wlast),
-        .m_axi_bvalid(m_bvalid),
-        .m_axi_bready(m_bready),
-        .m_axi_bid(m_bid),
-        .m_axi_bresp(m_bresp),
-        .m_axi_arvalid(m_arvalid),
-        .m_axi_arready(m_arready),
-        .m_axi_arid(m_arid),
-        .m_axi_araddr(m_araddr),
-        .m_axi_arlen(m_arlen),
-        .m_axi_arsize(m_arsize),
-        .m_axi_arburst(m_arburst),
-        .m_axi_arlock(m_arlock),
-        .m_axi_arcache(m_arcache),
-        .m_axi_arprot(m_arprot),
-        .m_axi_arqos(m_arqos),
-        .m_axi_rvalid(m_rvalid),
-        .m_axi_rready(m_rready),
-        .m_axi_rid(m_rid),
-        .m_axi_rdata(m_rdata),
-        .m_axi_rresp(m_rresp),
-        .m_axi_rlast(m_rlast),
-        .db_tx_valid(db_tx_valid),
-        .db_tx_ready(db_tx_ready),
-        .db_tx_data(db_tx_data),
-        .db_rx_valid(db_rx_valid),
-        .db_rx_ready(db_rx_ready),
-        .db_rx_data(db_rx_data),
-        .psel(psel),
-        .penable(penable),
-        .pwrite(pwrite),
-        .paddr(paddr),
-        .pwdata(pwdata),
-        .prdata(prdata),
-        .pready(pready),
-        .pslverr(pslverr),
-        .irq(irq)
-    );
-    assign fc_tx_clk  = 1'b0;
-    assign fc_tx_data = 1'b0;
-    assign fc_tx_sync = 1'b0;
-  end else begin : g_c2c
-    azd_c2c_top u_dut (
-        .clk(clk),
-        .rst_n(rst_n),
-        .fc_clk(fc_clk),
-        .fc_rst_n(fc_rst_n),
-        .fc_rx_rst_n(fc_rx_rst_n),
-        .phy_tx_data(phy_tx_data),
-        .phy_rx_data(phy_rx_data),
-        .phy_rx_lock(phy_rx_lock),
-        .s0_axis_tvalid(s0_tvalid),
-        .s0_axis_tready(s0_tready),
-        .s0_axis_tdata(s0_tdata),
-        .s0_axis_tkeep(s0_tkeep),
-        .s0_axis_tlast(s0_tlast),
-        .s0_axis_tdest(s0_tdest),
-        .s0_chan_space(s0_space),
-        .s1_axis_tvalid(s1_tvalid),
-        .s1_axis_tready(s1_tready),
-        .s1_axis_tdata(s1_tdata),
-        .s1_axis_tkeep(s1_tkeep),
-        .s1_axis_tlast(s1_tlast),
-        .s1_axis_tdest(s1_tdest),
-        .s1_chan_space(s1_space),
-        .m0_axis_tvalid(m0_tvalid),
-        .m0_axis_tready(m0_tready),
-        .m0_axis_tdata(m0_tdata),
-        .m0_axis_tkeep(m0_tkeep),
-        .m0_axis_tlast(m0_tlast),
-        .m0_axis_tdest(m0_tdest),
-        .m0_axis_tuser(m0_tuser),
-        .m0_chan_ready(m0_ready),
-        .m1_axis_tvalid(m1_tvalid),
-        .m1_axis_tready(m1_tready),
-        .m1_axis_tdata(m1_tdata),
-        .m1_axis_tkeep(m1_tkeep),
-        .m1_axis_tlast(m1_tlast),
-        .m1_axis_tdest(m1_tdest),
-        .m1_axis_tuser(m1_tuser),
-        .m1_chan_ready(m1_ready),
-        .fc_tx_clk(fc_tx_clk),
-        .fc_tx_data(fc_tx_data),
-        .fc_tx_sync(fc_tx_sync),
-        .fc_rx_clk(fc_rx_clk),
-        .fc_rx_data(fc_rx_data),
-        .fc_rx_sync(fc_rx_sync),
-        .psel(psel),
-        .penable(penable),
-        .pwrite(pwrite),
-        .paddr(paddr),
-        .pwdata(pwdata),
-        .prdata(prdata),
-        .pready(pready),
-        .pslverr(pslverr),
-        .irq(irq)
-    );
+`ifndef AZD_TB_C2C
+  azd_d2d_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .phy_tx_data(phy_tx_data),
+      .phy_rx_data(phy_rx_data),
+      .phy_rx_lock(phy_rx_lock),
+      .s0_axis_tvalid(s0_tvalid),
+      .s0_axis_tready(s0_tready),
+      .s0_axis_tdata(s0_tdata),
+      .s0_axis_tkeep(s0_tkeep),
+      .s0_axis_tlast(s0_tlast),
+      .s0_axis_tdest(s0_tdest),
+      .s0_chan_space(s0_space),
+      .s1_axis_tvalid(s1_tvalid),
+      .s1_axis_tready(s1_tready),
+      .s1_axis_tdata(s1_tdata),
+      .s1_axis_tkeep(s1_tkeep),
+      .s1_axis_tlast(s1_tlast),
+      .s1_axis_tdest(s1_tdest),
+      .s1_chan_space(s1_space),
+      .m0_axis_tvalid(m0_tvalid),
+      .m0_axis_tready(m0_tready),
+      .m0_axis_tdata(m0_tdata),
+      .m0_axis_tkeep(m0_tkeep),
+      .m0_axis_tlast(m0_tlast),
+      .m0_axis_tdest(m0_tdest),
+      .m0_axis_tuser(m0_tuser),
+      .m0_chan_ready(m0_ready),
+      .m1_axis_tvalid(m1_tvalid),
+      .m1_axis_tready(m1_tready),
+      .m1_axis_tdata(m1_tdata),
+      .m1_axis_tkeep(m1_tkeep),
+      .m1_axis_tlast(m1_tlast),
+      .m1_axis_tdest(m1_tdest),
+      .m1_axis_tuser(m1_tuser),
+      .m1_chan_ready(m1_ready),
+      .s_axi_awvalid(s_awvalid),
+      .s_axi_awready(s_awready),
+      .s_axi_awid(s_awid),
+      .s_axi_awaddr(s_awaddr),
+      .s_axi_awlen(s_awlen),
+      .s_axi_awsize(s_awsize),
+      .s_axi_awburst(s_awburst),
+      .s_axi_awlock(1'b0),
+      .s_axi_awcache(4'd0),
+      .s_axi_awprot(3'd0),
+      .s_axi_awqos(4'd0),
+      .s_axi_wvalid(s_wvalid),
+      .s_axi_wready(s_wready),
+      .s_axi_wdata(s_wdata),
+      .s_axi_wstrb(s_wstrb),
+      .s_axi_wlast(s_wlast),
+      .s_axi_bvalid(s_bvalid),
+      .s_axi_bready(s_bready),
+      .s_axi_bid(s_bid),
+      .s_axi_bresp(s_bresp),
+      .s_axi_arvalid(s_arvalid),
+      .s_axi_arready(s_arready),
+      .s_axi_arid(s_arid),
+      .s_axi_araddr(s_araddr),
+      .s_axi_arlen(s_arlen),
+      .s_axi_arsize(s_arsize),
+      .s_axi_arburst(s_arburst),
+      .s_axi_arlock(1'b0),
+      .s_axi_arcache(4'd0),
+      .s_axi_arprot(3'd0),
+      .s_axi_arqos(4'd0),
+      .s_axi_rvalid(s_rvalid),
+      .s_axi_rready(s_rready),
+      .s_axi_rid(s_rid),
+      .s_axi_rdata(s_rdata),
+      .s_axi_rresp(s_rresp),
+      .s_axi_rlast(s_rlast),
+      .m_axi_awvalid(m_awvalid),
+      .m_axi_awready(m_awready),
+      .m_axi_awid(m_awid),
+      .m_axi_awaddr(m_awaddr),
+      .m_axi_awlen(m_awlen),
+      .m_axi_awsize(m_awsize),
+      .m_axi_awburst(m_awburst),
+      .m_axi_awlock(m_awlock),
+      .m_axi_awcache(m_awcache),
+      .m_axi_awprot(m_awprot),
+      .m_axi_awqos(m_awqos),
+      .m_axi_wvalid(m_wvalid),
+      .m_axi_wready(m_wready),
+      .m_axi_wdata(m_wdata),
+      .m_axi_wstrb(m_wstrb),
+      .m_axi_wlast(m_wlast),
+      .m_axi_bvalid(m_bvalid),
+      .m_axi_bready(m_bready),
+      .m_axi_bid(m_bid),
+      .m_axi_bresp(m_bresp),
+      .m_axi_arvalid(m_arvalid),
+      .m_axi_arready(m_arready),
+      .m_axi_arid(m_arid),
+      .m_axi_araddr(m_araddr),
+      .m_axi_arlen(m_arlen),
+      .m_axi_arsize(m_arsize),
+      .m_axi_arburst(m_arburst),
+      .m_axi_arlock(m_arlock),
+      .m_axi_arcache(m_arcache),
+      .m_axi_arprot(m_arprot),
+      .m_axi_arqos(m_arqos),
+      .m_axi_rvalid(m_rvalid),
+      .m_axi_rready(m_rready),
+      .m_axi_rid(m_rid),
+      .m_axi_rdata(m_rdata),
+      .m_axi_rresp(m_rresp),
+      .m_axi_rlast(m_rlast),
+      .db_tx_valid(db_tx_valid),
+      .db_tx_ready(db_tx_ready),
+      .db_tx_data(db_tx_data),
+      .db_rx_valid(db_rx_valid),
+      .db_rx_ready(db_rx_ready),
+      .db_rx_data(db_rx_data),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
 
-    // the C2C build has no tunnel and no doorbell, so their models see idle ports
-    assign s_awready = 1'b0;
-    assign s_wready = 1'b0;
-    assign s_bvalid = 1'b0;
-    assign s_bid = '0;
-    assign s_bresp = '0;
-    assign s_arready = 1'b0;
-    assign s_rvalid = 1'b0;
-    assign s_rid = '0;
-    assign s_rdata = '0;
-    assign s_rresp = '0;
-    assign s_rlast = 1'b0;
-    assign m_awvalid = 1'b0;
-    assign m_awid = '0;
-    assign m_awaddr = '0;
-    assign m_awlen = '0;
-    assign m_awsize = '0;
-    assign m_awburst = '0;
-    assign m_awlock = 1'b0;
-    assign m_awcache = '0;
-    assign m_awprot = '0;
-    assign m_awqos = '0;
-    assign m_wvalid = 1'b0;
-    assign m_wdata = '0;
-    assign m_wstrb = '0;
-    assign m_wlast = 1'b0;
-    assign m_bready = 1'b0;
-    assign m_arvalid = 1'b0;
-    assign m_arid = '0;
-    assign m_araddr = '0;
-    assign m_arlen = '0;
-    assign m_arsize = '0;
-    assign m_arburst = '0;
-    assign m_arlock = 1'b0;
-    assign m_arcache = '0;
-    assign m_arprot = '0;
-    assign m_arqos = '0;
-    assign m_rready = 1'b0;
-    assign db_tx_ready = 1'b0;
-    assign db_rx_valid = 1'b0;
-    assign db_rx_data = '0;
-  end
+  assign fc_tx_clk  = 1'b0;
+  assign fc_tx_data = 1'b0;
+  assign fc_tx_sync = 1'b0;
+  initial if (BUILD != AZD_BUILD_D2D) $fatal(1, "TEST FAILED: D2D side in a bench built for C2C");
+`else
+  azd_c2c_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fc_clk(fc_clk),
+      .fc_rst_n(fc_rst_n),
+      .fc_rx_rst_n(fc_rx_rst_n),
+      .phy_tx_data(phy_tx_data),
+      .phy_rx_data(phy_rx_data),
+      .phy_rx_lock(phy_rx_lock),
+      .s0_axis_tvalid(s0_tvalid),
+      .s0_axis_tready(s0_tready),
+      .s0_axis_tdata(s0_tdata),
+      .s0_axis_tkeep(s0_tkeep),
+      .s0_axis_tlast(s0_tlast),
+      .s0_axis_tdest(s0_tdest),
+      .s0_chan_space(s0_space),
+      .s1_axis_tvalid(s1_tvalid),
+      .s1_axis_tready(s1_tready),
+      .s1_axis_tdata(s1_tdata),
+      .s1_axis_tkeep(s1_tkeep),
+      .s1_axis_tlast(s1_tlast),
+      .s1_axis_tdest(s1_tdest),
+      .s1_chan_space(s1_space),
+      .m0_axis_tvalid(m0_tvalid),
+      .m0_axis_tready(m0_tready),
+      .m0_axis_tdata(m0_tdata),
+      .m0_axis_tkeep(m0_tkeep),
+      .m0_axis_tlast(m0_tlast),
+      .m0_axis_tdest(m0_tdest),
+      .m0_axis_tuser(m0_tuser),
+      .m0_chan_ready(m0_ready),
+      .m1_axis_tvalid(m1_tvalid),
+      .m1_axis_tready(m1_tready),
+      .m1_axis_tdata(m1_tdata),
+      .m1_axis_tkeep(m1_tkeep),
+      .m1_axis_tlast(m1_tlast),
+      .m1_axis_tdest(m1_tdest),
+      .m1_axis_tuser(m1_tuser),
+      .m1_chan_ready(m1_ready),
+      .fc_tx_clk(fc_tx_clk),
+      .fc_tx_data(fc_tx_data),
+      .fc_tx_sync(fc_tx_sync),
+      .fc_rx_clk(fc_rx_clk),
+      .fc_rx_data(fc_rx_data),
+      .fc_rx_sync(fc_rx_sync),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // the C2C build has no tunnel and no doorbell, so their models see idle ports
+  assign s_awready = 1'b0;
+  assign s_wready = 1'b0;
+  assign s_bvalid = 1'b0;
+  assign s_bid = '0;
+  assign s_bresp = '0;
+  assign s_arready = 1'b0;
+  assign s_rvalid = 1'b0;
+  assign s_rid = '0;
+  assign s_rdata = '0;
+  assign s_rresp = '0;
+  assign s_rlast = 1'b0;
+  assign m_awvalid = 1'b0;
+  assign m_awid = '0;
+  assign m_awaddr = '0;
+  assign m_awlen = '0;
+  assign m_awsize = '0;
+  assign m_awburst = '0;
+  assign m_awlock = 1'b0;
+  assign m_awcache = '0;
+  assign m_awprot = '0;
+  assign m_awqos = '0;
+  assign m_wvalid = 1'b0;
+  assign m_wdata = '0;
+  assign m_wstrb = '0;
+  assign m_wlast = 1'b0;
+  assign m_bready = 1'b0;
+  assign m_arvalid = 1'b0;
+  assign m_arid = '0;
+  assign m_araddr = '0;
+  assign m_arlen = '0;
+  assign m_arsize = '0;
+  assign m_arburst = '0;
+  assign m_arlock = 1'b0;
+  assign m_arcache = '0;
+  assign m_arprot = '0;
+  assign m_arqos = '0;
+  assign m_rready = 1'b0;
+  assign db_tx_ready = 1'b0;
+  assign db_rx_valid = 1'b0;
+  assign db_rx_data = '0;
+  initial if (BUILD != AZD_BUILD_C2C) $fatal(1, "TEST FAILED: C2C side in a bench built for D2D");
+`endif
 
   azd_axis_src #(
       .DIR  (TxDir),

@@ -228,6 +228,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
       fail_now("no out-of-band round was sent and followed on one of the links");
     expect_counter(0, AZD_CNT_POOL_GUARD, "POOL_GUARD", 0);
     expect_counter(1, AZD_CNT_POOL_GUARD, "POOL_GUARD", 0);
+    refm.c2c_final();
     finish_test();
   endtask
 

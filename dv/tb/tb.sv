@@ -109,6 +109,9 @@ module tb
     assign fc_rx_sync_b = 1'b0;
   end
 
+  // tests of the C2C build
+  `include "azd_tb_tests_c2c.svh"
+
   azd_phy_model #(
       .LANES(Lanes),
       .NAME ("phy_ab")
@@ -279,6 +282,5 @@ module tb
   `include "azd_tb_checks.svh"
   `include "azd_tb_tasks.svh"
   `include "azd_tb_tests.svh"
-  `include "azd_tb_tests_c2c.svh"
 
 endmodule

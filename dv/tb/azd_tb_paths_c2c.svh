@@ -1,0 +1,14 @@
+// internal signals of azd_core in the C2C build; there is no retry transmitter, so the packer is never held
+localparam bit InternalConnected = 1;
+assign pool_used[0][0] = side_a.u_dut.u_core.rs_pool_used[AZD_POOL_ROW_W:0];
+assign pool_used[0][1] = side_a.u_dut.u_core.rs_pool_used[2*AZD_POOL_ROW_W+1:AZD_POOL_ROW_W+1];
+assign pool_used[1][0] = side_b.u_dut.u_core.rs_pool_used[AZD_POOL_ROW_W:0];
+assign pool_used[1][1] = side_b.u_dut.u_core.rs_pool_used[2*AZD_POOL_ROW_W+1:AZD_POOL_ROW_W+1];
+assign sched_xon[0] = side_a.u_dut.u_core.fc_xon;
+assign sched_xon[1] = side_b.u_dut.u_core.fc_xon;
+assign pk_valid[0] = side_a.u_dut.u_core.map_tx_adv;
+assign pk_valid[1] = side_b.u_dut.u_core.map_tx_adv;
+assign pk_data[0] = side_a.u_dut.u_core.pk_beat_data;
+assign pk_data[1] = side_b.u_dut.u_core.pk_beat_data;
+assign pk_ctrl[0] = side_a.u_dut.u_core.pk_beat_ctrl;
+assign pk_ctrl[1] = side_b.u_dut.u_core.pk_beat_ctrl;
