@@ -21,7 +21,7 @@ Receive buffers
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
 slice pool, D2D        512          rows   200        312        256
-slice pool, C2C        512          rows   198        314        256
+slice pool, C2C        512          rows   214        298        256
 AXI request buffer     8192         words  3200 min   4064       3584
 doorbell buffer        512          words  287 max    224        160
 AXI response buffer    3072         words  reserved   none       none
@@ -154,25 +154,37 @@ within its 12-bit field.
 C2C loop
 ~~~~~~~~
 
+The C2C thresholds come from the loop as built. The out-of-band part, from a
+change of the states offered to ``azd_oob_fc_tx`` to the good round that
+carries it reaching the far core, is measured by the ``oob_fc`` bench
+(``oob_loop`` and ``oob_loop_b``, 80 random changes with ``fc_clk`` drifting
+by up to 3000 ppm), and its worst case was 327 cycles. The other steps are
+the pipeline figures of :doc:`pipeline`, with the 11 cycles by which the
+forward path exceeds its budget.
+
 ==========================================================  =======
 Step                                                        Cycles
 ==========================================================  =======
 pool count updated and compared                             4
-handshake into the ``fc_clk`` domain, 3 periods             12
-wait for the next round and send it, 68 periods             272
-CRC4 check and handshake into the core clock                11
+out-of-band part, measured worst case                       327
 calendar entry to ``fc_xon`` and sampled by the scheduler   3
 stamp for beats past the gate                               4
-stamp to CRC24 check, 8-lane map                            58
+stamp to CRC24 check, 8-lane map, as built                  69
 commit and pool write                                       5
-total, budget 380                                           369
+total                                                       412
 ==========================================================  =======
 
-The out-of-band transmitter samples the states at the start of each round. A
-change that just misses one start waits a round and is then sent in the
-next, and the receiver accepts a calendar only after its CRC4, so the worst
-case is two rounds. At one beat per two cycles the loop brings 190 beats,
-and with ``H`` the headroom is 198 rows.
+The out-of-band part holds up to 12 ``fc_clk`` periods for the states to
+reach the transmitter, up to one round of waiting for the next round start,
+the round itself, and the check and crossing on the far side. At one beat
+per two cycles the loop brings 206 beats, and with ``H`` the headroom is 214
+rows, so POOL_THRESH.XOFF is 298.
+
+The ``top_c2c_sink_stall`` test checks the result: with every sink of one
+side stalled under uniform 64 to 1518-byte traffic on all channels, the
+pools peaked 105 rows past the threshold (``make test``, seed 1, with the
+earlier threshold of 314). The figure is below the headroom because a beat
+carries words of both slices only part of the time.
 
 Transmitter
 -----------
@@ -241,8 +253,8 @@ receive errors. A stalled channel therefore holds at most
 ``SHARE_LIMIT <= 312 - 200 - 1 = 111``. The reset value of 24 leaves room for
 four stalled channels in one slice (``4 x 24 + 200 = 296``) before the slice
 turns XOFF, so the other channels of a slice keep flowing while a few of its
-sinks are stalled, before and after a replay. In C2C the headroom is 198 rows
-and the bound is ``24 + 198 = 222`` against 314. The limit is a fairness
+sinks are stalled, before and after a replay. In C2C the headroom is 214 rows
+and the bound is ``24 + 214 = 238`` against 298. The limit is a fairness
 measure, and the pool threshold alone guarantees that no pool overflows.
 
 Commit guard
@@ -254,8 +266,9 @@ for every beat that holds words of their channels. The AXI response buffer
 is not checked, because the reservation keeps room for every response. In D2D it
 discards the beat and everything after the commit point and asks for a
 replay, as for a receive error. This counts POOL_GUARD but not as a failed
-attempt toward a retrain. In C2C the beat is dropped and every open packet
-is closed with the error flag. With the thresholds above the guard acts only
+attempt toward a retrain. In C2C the beat is dropped, every open packet is
+closed with the error flag and the next packet to end on every channel is
+flagged. With the thresholds above the guard acts only
 when more than one reverse-direction error delays the calendar within one
 loop (term ``C``), and the testbench expects the POOL_GUARD counter to stay
 zero. Every top-level test also checks that no pool holds more than its XOFF
@@ -270,10 +283,11 @@ checks the CRC4 of each round, and passes each good calendar into the core
 clock through a handshake synchronizer. The transmitter's ``fc_xon`` takes
 the new states when they arrive.
 
-A round that fails CRC4, or a period of more than one round without FC_SYNC,
-forces every channel to XOFF until a good calendar arrives, and counts
-OOB_CRC4. A stopped FC_CLK delivers no calendar at all, and the calendar age
-rule forces XOFF after CAL_TIMEOUT cycles.
+A round that fails CRC4, or whose FC_SYNC is missing or out of place, forces
+every channel to XOFF until a good calendar arrives, and counts OOB_CRC4. The
+receiver's rules and the crossing delays are given in :doc:`interface`. A
+stopped FC_CLK delivers no calendar at all, and the calendar age rule forces
+XOFF after CAL_TIMEOUT cycles.
 
 AXI response reservation
 ------------------------

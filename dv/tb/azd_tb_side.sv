@@ -2,13 +2,24 @@ module azd_tb_side
   import azd_tb_pkg::*;
 #(
     parameter int SIDE = 0,
-    parameter string NAME = "a"
+    parameter string NAME = "a",
+    parameter int BUILD = AZD_BUILD_D2D,
+    parameter int LANES = BUILD == AZD_BUILD_C2C ? AZD_LANES_C2C : AZD_LANES_D2D
 ) (
     input logic clk,
     input logic rst_n,
-    output logic [AZD_LANES_D2D*AZD_WORD_W-1:0] phy_tx_data,
-    input logic [AZD_LANES_D2D*AZD_WORD_W-1:0] phy_rx_data,
-    input logic [AZD_LANES_D2D-1:0] phy_rx_lock
+    output logic [LANES*AZD_WORD_W-1:0] phy_tx_data,
+    input logic [LANES*AZD_WORD_W-1:0] phy_rx_data,
+    input logic [LANES-1:0] phy_rx_lock,
+    input logic fc_clk,
+    input logic fc_rst_n,
+    input logic fc_rx_rst_n,
+    output logic fc_tx_clk,
+    output logic fc_tx_data,
+    output logic fc_tx_sync,
+    input logic fc_rx_clk,
+    input logic fc_rx_data,
+    input logic fc_rx_sync
 );
 
   localparam int TxDir = SIDE;
@@ -21,6 +32,20 @@ module azd_tb_side
     if (!rst_n) release_count <= 0;
     else if (release_count < 2) release_count <= release_count + 1;
   assign dut_active = release_count >= 2;
+
+  // the same for the out-of-band transmit and receive domains of the C2C build
+  int fc_release_count = 0;
+  int fc_rx_release_count = 0;
+  logic fc_active;
+  logic fc_rx_active;
+  always @(posedge fc_clk or negedge fc_rst_n)
+    if (!fc_rst_n) fc_release_count <= 0;
+    else if (fc_release_count < 2) fc_release_count <= fc_release_count + 1;
+  always @(posedge fc_rx_clk or negedge fc_rx_rst_n)
+    if (!fc_rx_rst_n) fc_rx_release_count <= 0;
+    else if (fc_rx_release_count < 2) fc_rx_release_count <= fc_rx_release_count + 1;
+  assign fc_active = fc_release_count >= 2;
+  assign fc_rx_active = fc_rx_release_count >= 2;
 
   // ingress streams
   logic s0_tvalid, s0_tready, s0_tlast;
@@ -78,6 +103,7 @@ module azd_tb_side
   logic [AZD_APB_ADDR_W-1:0] paddr;
   logic [AZD_APB_DATA_W-1:0] pwdata, prdata;
 
+`ifndef AZD_TB_C2C
   azd_d2d_top u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -204,6 +230,111 @@ module azd_tb_side
       .pslverr(pslverr),
       .irq(irq)
   );
+
+  assign fc_tx_clk  = 1'b0;
+  assign fc_tx_data = 1'b0;
+  assign fc_tx_sync = 1'b0;
+  initial if (BUILD != AZD_BUILD_D2D) $fatal(1, "TEST FAILED: D2D side in a bench built for C2C");
+`else
+  azd_c2c_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fc_clk(fc_clk),
+      .fc_rst_n(fc_rst_n),
+      .fc_rx_rst_n(fc_rx_rst_n),
+      .phy_tx_data(phy_tx_data),
+      .phy_rx_data(phy_rx_data),
+      .phy_rx_lock(phy_rx_lock),
+      .s0_axis_tvalid(s0_tvalid),
+      .s0_axis_tready(s0_tready),
+      .s0_axis_tdata(s0_tdata),
+      .s0_axis_tkeep(s0_tkeep),
+      .s0_axis_tlast(s0_tlast),
+      .s0_axis_tdest(s0_tdest),
+      .s0_chan_space(s0_space),
+      .s1_axis_tvalid(s1_tvalid),
+      .s1_axis_tready(s1_tready),
+      .s1_axis_tdata(s1_tdata),
+      .s1_axis_tkeep(s1_tkeep),
+      .s1_axis_tlast(s1_tlast),
+      .s1_axis_tdest(s1_tdest),
+      .s1_chan_space(s1_space),
+      .m0_axis_tvalid(m0_tvalid),
+      .m0_axis_tready(m0_tready),
+      .m0_axis_tdata(m0_tdata),
+      .m0_axis_tkeep(m0_tkeep),
+      .m0_axis_tlast(m0_tlast),
+      .m0_axis_tdest(m0_tdest),
+      .m0_axis_tuser(m0_tuser),
+      .m0_chan_ready(m0_ready),
+      .m1_axis_tvalid(m1_tvalid),
+      .m1_axis_tready(m1_tready),
+      .m1_axis_tdata(m1_tdata),
+      .m1_axis_tkeep(m1_tkeep),
+      .m1_axis_tlast(m1_tlast),
+      .m1_axis_tdest(m1_tdest),
+      .m1_axis_tuser(m1_tuser),
+      .m1_chan_ready(m1_ready),
+      .fc_tx_clk(fc_tx_clk),
+      .fc_tx_data(fc_tx_data),
+      .fc_tx_sync(fc_tx_sync),
+      .fc_rx_clk(fc_rx_clk),
+      .fc_rx_data(fc_rx_data),
+      .fc_rx_sync(fc_rx_sync),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // the C2C build has no tunnel and no doorbell, so their models see idle ports
+  assign s_awready = 1'b0;
+  assign s_wready = 1'b0;
+  assign s_bvalid = 1'b0;
+  assign s_bid = '0;
+  assign s_bresp = '0;
+  assign s_arready = 1'b0;
+  assign s_rvalid = 1'b0;
+  assign s_rid = '0;
+  assign s_rdata = '0;
+  assign s_rresp = '0;
+  assign s_rlast = 1'b0;
+  assign m_awvalid = 1'b0;
+  assign m_awid = '0;
+  assign m_awaddr = '0;
+  assign m_awlen = '0;
+  assign m_awsize = '0;
+  assign m_awburst = '0;
+  assign m_awlock = 1'b0;
+  assign m_awcache = '0;
+  assign m_awprot = '0;
+  assign m_awqos = '0;
+  assign m_wvalid = 1'b0;
+  assign m_wdata = '0;
+  assign m_wstrb = '0;
+  assign m_wlast = 1'b0;
+  assign m_bready = 1'b0;
+  assign m_arvalid = 1'b0;
+  assign m_arid = '0;
+  assign m_araddr = '0;
+  assign m_arlen = '0;
+  assign m_arsize = '0;
+  assign m_arburst = '0;
+  assign m_arlock = 1'b0;
+  assign m_arcache = '0;
+  assign m_arprot = '0;
+  assign m_arqos = '0;
+  assign m_rready = 1'b0;
+  assign db_tx_ready = 1'b0;
+  assign db_rx_valid = 1'b0;
+  assign db_rx_data = '0;
+  initial if (BUILD != AZD_BUILD_C2C) $fatal(1, "TEST FAILED: C2C side in a bench built for D2D");
+`endif
 
   azd_axis_src #(
       .DIR  (TxDir),
@@ -430,6 +561,22 @@ module azd_tb_side
         )) begin
       x_errors++;
       tb_error($sformatf("%s: unknown value on a control output after reset", NAME));
+    end
+  end
+
+  // out-of-band pins stay 0 while their own domain is in reset, and are known after
+  if (BUILD == AZD_BUILD_C2C) begin : g_fc_checks
+    bit fc_power_on = 1;
+    always @(fc_clk) begin
+      if (!fc_rst_n) fc_power_on = 0;
+      if (port_checks && !fc_power_on) begin
+        if (fc_release_count < 2 && {fc_tx_data, fc_tx_sync} !== 2'b00)
+          reset_fail("FC_DATA or FC_SYNC");
+        else if (fc_release_count >= 2 && $isunknown({fc_tx_data, fc_tx_sync})) begin
+          x_errors++;
+          tb_error($sformatf("%s: unknown value on FC_DATA or FC_SYNC after reset", NAME));
+        end
+      end
     end
   end
 

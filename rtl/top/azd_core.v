@@ -1017,9 +1017,12 @@ module azd_core (
       assign rr_resume = 1'b0;
       assign rr_abort = 1'b0;
 
-      // no sequence numbers without replay
+      // numbering, link words and the retry settings have no user without replay
       /* verilator lint_off UNUSEDSIGNAL */
       wire unused_fold = ^{pc_fold_valid, pc_fold, pc_fold_split};
+      wire unused_retry = ^{reg_unack_limit, reg_retry_timeout, reg_ack_timeout, lm_retry_freeze,
+          pc_link, pc_link_type, pc_link_seq, pc_link_id, pc_seq_valid, pc_seq, pc_ack_valid,
+          pc_ack, cm_commit_seq, cm_commit_pos, cm_rollback};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -1088,6 +1091,7 @@ module azd_core (
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
       .lm_peer_reset(lm_peer_reset),
+      .lm_link_up(lm_link_up),
       .rs_room(rs_room),
       .pb_room(pb_room),
       .cw_valid(cw_valid),

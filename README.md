@@ -36,6 +36,14 @@ eight lanes with out-of-band flow control and no replay.
 - Per-slice reassembly pools that forward each committed burst at once.
 - APB registers, 22 event counters (packet counters count up to three
   packets per cycle) and an interrupt.
+- APB registers, 22 event counters and an interrupt.
+- C2C build (`azd_c2c_top`): the same core on 8 lanes with packet channels
+  only and no replay. Flow control travels out of band on FC_CLK, FC_DATA and
+  FC_SYNC at 90 MHz, two calendar entries per period with a CRC4, and a
+  failed round, a missing or misplaced FC_SYNC or a reset of the receive
+  domain holds every channel at XOFF until a good round arrives. Corrupted
+  packets are delivered with the error flag on EOP, and a packet lost to an
+  error is followed by a flagged packet on its channel.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/index.rst`. The port and register reference is `doc/interface.rst`. The
@@ -45,7 +53,7 @@ software register header is `sw/azd_regs.h`.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | Verilog-2005 RTL, one module per file, `rtl/include/` localparam files, `rtl/checkers/` bound SystemVerilog checkers, `rtl/d2d.f` file list |
+| `rtl/` | Verilog-2005 RTL, one module per file, `rtl/include/` localparam files, `rtl/checkers/` bound SystemVerilog checkers, `rtl/d2d.f` and `rtl/c2c.f` file lists |
 | `dv/` | unit benches in `dv/unit/`, the back-to-back top-level bench in `dv/tb/`, test lists, mutant table |
 | `doc/` | specification |
 | `model/` | Murphi models of the retry protocol |
@@ -61,8 +69,8 @@ The test command is `make ci`. It runs:
   build;
 - `make elab`: Yosys with slang reads the design and checks for latches,
   combinational loops, undriven and multiply driven nets;
-- `make test`: every unit bench and the top-level bench, ending with an
-  `N passed, N failed` line.
+- `make test`: every unit bench and the top-level bench of each build,
+  ending with an `N passed, N failed` line.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
 `make synth` synthesizes and times a block on ASAP7, and `make pnr` takes
@@ -107,10 +115,25 @@ this is 16 of every 17 cycles.
 | D2D flow-control loop, 32 blocks of skew both ways | 172 cycles | 176 used for the thresholds | `make test` (top_fc_loop) |
 | rows gained by a stalled slice after its XOFF | 157 | headroom 200 | `make test` (top_fc_loop) |
 
+The C2C build is measured on its own 8 lanes, 61.02 bytes per cycle with the
+same configuration, with the two `fc_clk` inputs 470 and 421 ppm above 90 MHz
+and drifting by up to 300 ppm (seed 1).
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| C2C, uniform 64 to 1518-byte packets, all channels at XON | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
+| C2C, 64-byte packets, all channels | 88.9% | 85% | `make test` (top_c2c_rate_64) |
+| C2C pool peak with every sink of one side stalled, uniform 64 to 1518 bytes | 419 of 512 rows (seed 1), 458 (seed 2, `fc_clk` -44 and -473 ppm); POOL_THRESH.XOFF 298 | no overflow | `make test` (top_c2c_sink_stall, top_c2c_sink_stall_s2) |
+
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound and the disparity bound. The
 testbench still checks the former XOFF bound of 2 x BurstMax words, not the
 128 words of doc/flow_control.rst. The error soak of `make test` runs two 50,000-cycle windows,
+duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
+disparity bound. In C2C
+the scoreboard also requires every flagged packet to be whole words of one
+packet sent on its channel and every lost packet to be followed by a flagged
+packet on its channel. The error soak of `make test` runs two 50,000-cycle windows,
 not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
 runs the full length outside CI and was not run for this figure.
 
@@ -143,6 +166,12 @@ fails, with its reason.
   never reserved in its response buffer.
 - The C2C build (`azd_c2c_top` with the out-of-band flow-control units) has
   its ports only. Lint, elaboration and tests run on the D2D build alone.
+- The AXI4 tunnel (`azd_axi_req`, `azd_axi_cpl`) and the doorbell unit
+  (`azd_msg`) are not built. Their ports on `azd_d2d_top` are driven idle,
+  and `top_smoke_tunnel` fails for that reason.
+- The C2C constraints put the three clocks in asynchronous groups. The
+  handshake data buses between them carry no maximum-delay constraint of
+  their own, and the C2C top has not been synthesized or timed.
 - The coverage and formal targets are not in CI yet; they join once every
   unit runs at the top level. The retry protocol is model-checked by
   `make model` outside CI.
