@@ -121,6 +121,20 @@ module tb;
   realtime dec_start_time[$];
   realtime dec_cur_start;
   int dec_errors = 0;
+  realtime dec_end_time = 0;
+  realtime worst_handover = 0;
+
+  // a good round reaches the core within 3 fc_rx_clk periods and 8 core cycles of its end
+  // resets hold rounds back, so the bound is checked in the loop test only
+  bit check_handover = 0;
+
+  always @(posedge clk) begin
+    if (check_handover && loop_valid && dec_end_time > 0) begin
+      if ($realtime - dec_end_time > worst_handover) worst_handover = $realtime - dec_end_time;
+      if ($realtime - dec_end_time > 3 * 11.145 + 8 * 2.7778)
+        fail($sformatf("round handed to the core %0.1f ns after its end", $realtime - dec_end_time));
+    end
+  end
 
   always @(negedge fc_tx_clk) begin
     dec_even <= fc_tx_data;
@@ -143,6 +157,7 @@ module tb;
     end else if (dec_period == 33) begin
       dec_crc[1:0] = {dec_even, fc_tx_data};
       dec_rounds.push_back(dec_bits);
+      dec_end_time = $realtime;
       dec_crcs.push_back(dec_crc);
       dec_start_time.push_back(dec_cur_start);
     end
@@ -288,6 +303,7 @@ module tb;
   realtime worst_latency = 0;
 
   task automatic test_loop();
+    check_handover = 1;
     for (int k = 0; k < 40; k++) begin
       logic [N-1:0] value = rand_cal();
       realtime t0;
@@ -302,6 +318,7 @@ module tb;
     if (dec_errors != 0) fail($sformatf("%0d FC_SYNC errors on the transmitter pins", dec_errors));
     $display("loop latency, core value to far core: worst %0.1f ns, %0d core cycles",
              worst_latency, int'(worst_latency / 2.7778 + 0.999));
+    $display("round end to the core: worst %0.1f ns", worst_handover);
     // the specification allows 12 fc_clk periods to the round start, a round's wait, the round
     // itself and the crossing, at the slowest drifted period
     if (worst_latency > (12 + 2 * PERIODS + 3) * 11.145 + 8 * 2.78)

@@ -148,6 +148,7 @@ module parse_env #(
       .rr_resume(rr_resume),
       .rr_abort(rr_abort),
       .lm_peer_reset(lm_peer_reset),
+      .lm_link_up(lm_link_up),
       .rs_room(rs_room),
       .cw_valid(cw_valid),
       .cw_data(cw_data),
@@ -376,17 +377,19 @@ module parse_env #(
     s.link  = t.link;
     s.abs   = t.abs;
     s.epoch = t.epoch;
-    if (!link_up) tx_acc = INIT;
+    // the c2c transmitter runs its accumulation on across link changes
+    if (!link_up && !C2C) tx_acc = INIT;
     for (int i = 0; i < WORDS; i++) begin
       logic [63:0] w = t.data[64*i+:64];
       if (!t.ctrl[i]) begin
         tx_acc = serial(tx_acc, w);
         continue;
       end
-      w[56] = (tx_chunk == 0);
+      // c2c sends its calendar out of band, the in-band fields are zero
+      w[56] = (tx_chunk == 0) && !C2C;
       for (int e = 0; e < 16; e++) begin
         int entry = 16 * tx_chunk + e;
-        w[55-e] = (entry < CHANNELS) ? cal[entry] : 1'b0;
+        w[55-e] = (entry < CHANNELS) && !C2C ? cal[entry] : 1'b0;
       end
       tx_chunk = (tx_chunk + 1) % 5;
       if (!t.link && (w[63:62] == 2'b11 || w[63:61] == K_IDLE)) begin
