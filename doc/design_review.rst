@@ -138,7 +138,8 @@ A covering test marked as not yet written is in the plan of
        a good word among the discarded words, or by the first good word
        after the error, is flagged, and two errors with no good word
        between them flag the next packet of every channel.
-     - top_c2c_channel_repeat
+     - top_c2c_channel_repeat (fails on its own injection, see the README),
+       top_c2c_errors, parse bench (parse_c2c_errors)
    * - C3
      - A side is reset and comes back with the same epoch it sent before,
        since it cannot remember it. The far side saw no change and kept the

@@ -124,7 +124,7 @@ calendar entry to ``fc_xon`` and sampled by the scheduler   3
 stamp for beats past the gate                               4
 stamp to CRC24 check, 8-lane map, as built                  69
 commit and pool write                                       5
-total                                                       412
+total, budget 380                                           412
 ==========================================================  =======
 
 The out-of-band part holds up to 12 ``fc_clk`` periods for the states to
@@ -135,9 +135,10 @@ rows, so POOL_THRESH.XOFF is 298.
 
 The ``top_c2c_sink_stall`` test checks the result: with every sink of one
 side stalled under uniform 64 to 1518-byte traffic on all channels, the
-pools peaked 105 rows past the threshold (``make test``, seed 1, with the
-earlier threshold of 314). The figure is below the headroom because a beat
-carries words of both slices only part of the time.
+pools peaked 121 rows past the threshold (``make test``, seed 1). The figure
+is below the headroom because a beat carries words of both slices only part
+of the time, and the same peak with a threshold of 314 shows that this run
+is bounded by its sources, so it does not measure the loop itself.
 
 Transmitter
 -----------

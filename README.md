@@ -92,6 +92,19 @@ directions.
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
 
+Figures of the C2C build with the same configuration, against the 8-lane
+capacity of 61.02 bytes per cycle, with `fc_clk` of the two sides 470 and 421
+ppm off 90 MHz and drifting by 300 ppm. These runs used the C2C bench with
+its out-of-band pin decoder corrected, as the known issues below explain.
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| uniform 64 to 1518-byte packets, all channels at XON | 96.06% | 92% | `make test` (top_c2c_rate_uniform, seed 1) |
+| 64-byte packets, all channels | 88.89% | 85% | `make test` (top_c2c_rate_64, seed 1) |
+| out-of-band part of the flow-control loop, worst case | 327 cycles | 380-cycle loop budget | `make test` (oob_fc bench, oob_loop_b) |
+| good round end to the far core | 47.2 ns | 3 periods and 8 cycles (55.6 ns) | `make test` (oob_fc bench, oob_loop) |
+| pool peak with every sink of one side stalled | 121 rows past POOL_THRESH.XOFF 298 | headroom 214 | `make test` (top_c2c_sink_stall, seed 1) |
+
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
 disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
@@ -115,6 +128,30 @@ fails, with its reason.
 - The AXI4 tunnel (`azd_axi_req`, `azd_axi_cpl`) and the doorbell unit
   (`azd_msg`) are not built. Their ports on `azd_d2d_top` are driven idle,
   and `top_smoke_tunnel` fails for that reason.
+- Every C2C top-level test fails in the tree at the first out-of-band
+  round: the bench's pin decoder (`dv/tb/azd_oob_model.sv`) reads entries 0
+  and 1 from the period after FC_SYNC, while the specification sends them in
+  the FC_SYNC period. With the decoder corrected, top_c2c_smoke,
+  top_c2c_errors (seeds 1 to 3), top_c2c_oob_faults,
+  top_c2c_reset_domains, top_c2c_sink_stall and top_c2c_lane_fail pass.
+- top_c2c_rate_uniform and top_c2c_rate_64 reach their figures but fail a
+  bench check at link-up: a good round handed over while the link was still
+  down is expected to lift the forced XOFF, whereas the specification lifts
+  it with the next good round after link-up, up to 136 cycles later.
+- top_c2c_channel_repeat fails because its injection forces the stamp
+  output past the stamp's next beat, so the lanes send one beat's data with
+  the next beat's control mask.
+- In C2C every receive error closes every open packet on every channel, so
+  under interleaved long packets one error flags about as many packets as
+  there are channels with a packet open (top_c2c_errors flags about 1,300
+  packets for 27 injected errors).
+- The C2C flow-control loop as built is 412 cycles against its budget of
+  380, because the handshake of the pool states into `fc_clk` adds up to 12
+  periods. POOL_THRESH.XOFF follows the loop as built (298).
+- The pool peak of top_c2c_sink_stall is the same with POOL_THRESH.XOFF at
+  314 and 298, so the run is likely bounded by its sources rather than by the
+  loop; the C2C threshold rests on the measured out-of-band part and the
+  pipeline figures.
 - The C2C constraints put the three clocks in asynchronous groups. The
   handshake data buses between them carry no maximum-delay constraint of
   their own, and the C2C top has not been synthesized or timed.
