@@ -1,6 +1,8 @@
 module azd_axi_slave
   import azd_tb_pkg::*;
+  import azd_ref_pkg::*;
 #(
+    parameter int DIR = 0,
     parameter string NAME = "axi_slave"
 ) (
     input logic clk,
@@ -12,6 +14,10 @@ module azd_axi_slave
     input logic [AZD_AXI_LEN_W-1:0] awlen,
     input logic [2:0] awsize,
     input logic [1:0] awburst,
+    input logic awlock,
+    input logic [3:0] awcache,
+    input logic [2:0] awprot,
+    input logic [3:0] awqos,
     input logic wvalid,
     output logic wready,
     input logic [AZD_AXI_DATA_W-1:0] wdata,
@@ -28,6 +34,10 @@ module azd_axi_slave
     input logic [AZD_AXI_LEN_W-1:0] arlen,
     input logic [2:0] arsize,
     input logic [1:0] arburst,
+    input logic arlock,
+    input logic [3:0] arcache,
+    input logic [2:0] arprot,
+    input logic [3:0] arqos,
     output logic rvalid,
     input logic rready,
     output logic [AZD_AXI_ID_W-1:0] rid,
@@ -36,30 +46,62 @@ module azd_axi_slave
     output logic rlast
 );
 
-  localparam int BeatBytes = AZD_AXI_DATA_W / 8;
-
+  // ready and valid rates per mille, response order across IDs, reads held back
   int ready_permille;
+  int bvalid_permille;
+  int rvalid_permille;
+  bit reorder;
+  bit hold_reads;
+
   bit [7:0] memory[longint unsigned];
-  longint unsigned aw_address[$];
-  int aw_id[$];
-  int aw_beats[$];
+
+  // requests as issued here, each paired with the transaction its requester sent
+  typedef struct {
+    azd_axi_txn seen;
+    azd_axi_txn sent;
+  } request_t;
+  request_t writes_open[$];
+  request_t read_now;
+  bit reading;
   int w_beat;
-  int b_pending[$];
-  longint unsigned ar_address[$];
-  int ar_id[$];
-  int ar_beats[$];
   int r_beat;
+  azd_axi_txn b_queue[$];
+
+  longint unsigned cycle;
   longint unsigned writes;
   longint unsigned reads;
+  longint unsigned aw_count;
+  longint unsigned ar_count;
+  longint unsigned r_beats;
   int errors;
+
+  // requests held stalled, for the stability check
+  bit aw_stalled;
+  bit w_stalled;
+  bit ar_stalled;
+  bit [AZD_AXI_ID_W+AZD_AXI_ADDR_W+AZD_AXI_LEN_W+18:0] aw_held;
+  bit [AZD_AXI_DATA_W+AZD_AXI_STRB_W:0] w_held;
+  bit [AZD_AXI_ID_W+AZD_AXI_ADDR_W+AZD_AXI_LEN_W+18:0] ar_held;
 
   initial begin
     ready_permille = 1000;
+    bvalid_permille = 1000;
+    rvalid_permille = 1000;
+    reorder = 0;
+    hold_reads = 0;
+    reading = 0;
     w_beat = 0;
     r_beat = 0;
+    cycle = 0;
     writes = 0;
     reads = 0;
+    aw_count = 0;
+    ar_count = 0;
+    r_beats = 0;
     errors = 0;
+    aw_stalled = 0;
+    w_stalled = 0;
+    ar_stalled = 0;
     awready = 0;
     wready = 0;
     bvalid = 0;
@@ -73,91 +115,202 @@ module azd_axi_slave
     rlast = 0;
   end
 
-  function automatic bit [AZD_AXI_DATA_W-1:0] read_beat(longint unsigned address);
+  function automatic void fail(string what);
+    errors++;
+    tb_error($sformatf("%s cycle %0d: %s", NAME, cycle, what));
+  endfunction
+
+  function automatic azd_axi_txn observed(bit write, bit [AZD_AXI_ID_W-1:0] id,
+                                          bit [AZD_AXI_ADDR_W-1:0] addr, bit [AZD_AXI_LEN_W-1:0] len,
+                                          bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
+                                          bit [2:0] prot, bit [3:0] qos);
+    azd_axi_txn t;
+    t = new();
+    t.dir = DIR;
+    t.write = write;
+    t.id = id;
+    t.addr = addr;
+    t.beats = int'(len) + 1;
+    t.size = size;
+    t.burst = burst;
+    t.lock = lock;
+    t.cache = cache;
+    t.prot = prot;
+    t.qos = qos;
+    if (burst == 2'b11) fail($sformatf("reserved burst type on %s", write ? "AW" : "AR"));
+    if (burst == AxiWrap && !(t.beats inside {2, 4, 8, 16}))
+      fail($sformatf("wrapping burst of %0d beats", t.beats));
+    return t;
+  endfunction
+
+  // a beat of the read in progress from the memory; lanes outside the beat carry zero
+  function automatic bit [AZD_AXI_DATA_W-1:0] read_beat(azd_axi_txn t, int n);
     bit [AZD_AXI_DATA_W-1:0] value;
-    for (int i = 0; i < BeatBytes; i++)
-    value[8*i+:8] = memory.exists(address + i) ? memory[address+i] : 8'h00;
+    longint unsigned base;
+    int lo;
+    int hi;
+    value = '0;
+    if (axi_memory_resp(t) == AxiDecErr) return value;
+    axi_beat_lanes(t, n, base, lo, hi);
+    for (int i = lo; i <= hi; i++) value[8*i+:8] = memory.exists(base + i) ? memory[base+i] : 8'h00;
     return value;
   endfunction
 
+  function automatic void write_beat(azd_axi_txn t, int n, bit [AZD_AXI_DATA_W-1:0] data,
+                                     bit [AZD_AXI_STRB_W-1:0] strb);
+    longint unsigned base;
+    int lo;
+    int hi;
+    axi_beat_lanes(t, n, base, lo, hi);
+    for (int i = 0; i < AZD_AXI_STRB_W; i++)
+    if (strb[i]) begin
+      if (i < lo || i > hi) begin
+        fail($sformatf("write beat %0d strobes byte lane %0d outside lanes %0d to %0d", n, i, lo, hi));
+        break;
+      end
+      if (axi_memory_resp(t) != AxiDecErr) memory[base+i] = data[8*i+:8];
+    end
+  endfunction
+
+  // the next response to send: the oldest, or with reordering any whose ID no older one shares
+  function automatic int pick_next(ref azd_axi_txn list[$]);
+    int choice;
+    bit clash;
+    if (!reorder || list.size() < 2) return 0;
+    choice = $urandom_range(list.size() - 1);
+    for (int i = choice; i > 0; i--) begin
+      clash = 0;
+      for (int k = 0; k < i; k++) if (list[k].id == list[i].id) clash = 1;
+      if (!clash) return i;
+    end
+    return 0;
+  endfunction
+
+  azd_axi_txn r_pending[$];
+  request_t r_pairs[$];
+  bit [AZD_AXI_DATA_W+AZD_AXI_STRB_W:0] w_buffer[$];
+
   always @(posedge clk) begin
-    if (dut_rst_n) begin
-      if (awvalid && awready) begin
-        aw_address.push_back(longint'(awaddr));
-        aw_id.push_back(int'(awid));
-        aw_beats.push_back(int'(awlen) + 1);
-        if (awsize != 3'd6 || awburst != 2'b01) begin
-          errors++;
-          tb_error($sformatf("%s: unexpected AWSIZE %0d AWBURST %0d", NAME, awsize, awburst));
-        end
-      end
-      if (wvalid && wready) begin
-        if (aw_address.size() == 0) begin
-          errors++;
-          tb_error($sformatf("%s: write data before its address", NAME));
-        end else begin
-          for (int i = 0; i < BeatBytes; i++)
-          if (wstrb[i]) memory[aw_address[0]+w_beat*BeatBytes+i] = wdata[8*i+:8];
-          w_beat++;
-          if (wlast != (w_beat == aw_beats[0])) begin
-            errors++;
-            tb_error($sformatf("%s: WLAST %0d on beat %0d of %0d", NAME, wlast, w_beat, aw_beats[0]
-                     ));
-          end
-          if (w_beat == aw_beats[0]) begin
-            b_pending.push_back(aw_id[0]);
-            void'(aw_address.pop_front());
-            void'(aw_id.pop_front());
-            void'(aw_beats.pop_front());
-            w_beat = 0;
-            writes++;
-          end
-        end
-      end
-      if (bvalid && bready) bvalid <= 0;
-      if ((!bvalid || bready) && b_pending.size() > 0 && !(bvalid && !bready)) begin
-        bvalid <= 1;
-        bid <= AZD_AXI_ID_W'(b_pending.pop_front());
-        bresp <= 2'b00;
-      end
-      if (arvalid && arready) begin
-        ar_address.push_back(longint'(araddr));
-        ar_id.push_back(int'(arid));
-        ar_beats.push_back(int'(arlen) + 1);
-      end
-      if (!rvalid || rready) begin
-        if (ar_address.size() > 0 && $urandom_range(999) < ready_permille) begin
-          rvalid <= 1;
-          rid <= AZD_AXI_ID_W'(ar_id[0]);
-          rdata <= read_beat(ar_address[0] + r_beat * BeatBytes);
-          rresp <= 2'b00;
-          rlast <= r_beat + 1 == ar_beats[0];
-          r_beat++;
-          if (r_beat == ar_beats[0]) begin
-            void'(ar_address.pop_front());
-            void'(ar_id.pop_front());
-            void'(ar_beats.pop_front());
-            r_beat = 0;
-            reads++;
-          end
-        end else rvalid <= 0;
-      end
-    end else begin
-      bvalid <= 0;
-      rvalid <= 0;
-      b_pending.delete();
-      aw_address.delete();
-      aw_id.delete();
-      aw_beats.delete();
-      ar_address.delete();
-      ar_id.delete();
-      ar_beats.delete();
+    request_t request;
+    azd_axi_txn t;
+    int index;
+    bit [AZD_AXI_DATA_W-1:0] beat_data;
+    bit [AZD_AXI_STRB_W-1:0] beat_strb;
+    bit beat_last;
+    cycle++;
+    if (!dut_rst_n) begin
+      writes_open.delete();
+      w_buffer.delete();
+      b_queue.delete();
+      r_pending.delete();
+      r_pairs.delete();
+      reading = 0;
       w_beat = 0;
       r_beat = 0;
+      bvalid <= 0;
+      rvalid <= 0;
+      awready <= 0;
+      wready <= 0;
+      arready <= 0;
+      aw_stalled = 0;
+      w_stalled = 0;
+      ar_stalled = 0;
+    end else begin
+
+      // handshake stability of the completer's requests
+      if (aw_stalled && (!awvalid || {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos} != aw_held))
+        fail("AW changed while AWVALID was high and AWREADY low");
+      if (w_stalled && (!wvalid || {wdata, wstrb, wlast} != w_held))
+        fail("W changed while WVALID was high and WREADY low");
+      if (ar_stalled && (!arvalid || {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos} != ar_held))
+        fail("AR changed while ARVALID was high and ARREADY low");
+      aw_stalled = awvalid && !awready;
+      w_stalled = wvalid && !wready;
+      ar_stalled = arvalid && !arready;
+      aw_held = {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos};
+      w_held = {wdata, wstrb, wlast};
+      ar_held = {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos};
+
+      // write address
+      if (awvalid && awready) begin
+        request.seen = observed(1, awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
+        request.sent = refm.cpl_request(DIR, request.seen, cycle);
+        writes_open.push_back(request);
+        aw_count++;
+      end
+
+      // write data, which may arrive ahead of its address
+      if (wvalid && wready) w_buffer.push_back({wdata, wstrb, wlast});
+      while (writes_open.size() > 0 && w_buffer.size() > 0) begin
+        request = writes_open[0];
+        {beat_data, beat_strb, beat_last} = w_buffer.pop_front();
+        write_beat(request.seen, w_beat, beat_data, beat_strb);
+        if (request.sent != null)
+          refm.cpl_write_beat(request.sent, w_beat, beat_data, beat_strb, beat_last, cycle);
+        else if (beat_last != (w_beat == request.seen.beats - 1))
+          fail($sformatf("WLAST %0d on beat %0d of %0d", beat_last, w_beat, request.seen.beats));
+        w_beat++;
+        if (w_beat == request.seen.beats) begin
+          b_queue.push_back(request.seen);
+          void'(writes_open.pop_front());
+          w_beat = 0;
+          writes++;
+        end
+      end
+
+      // write response
+      if (bvalid && bready) bvalid <= 0;
+      if (!(bvalid && !bready)) begin
+        if (b_queue.size() > 0 && $urandom_range(999) < bvalid_permille) begin
+          index = pick_next(b_queue);
+          t = b_queue[index];
+          b_queue.delete(index);
+          bvalid <= 1;
+          bid <= t.id;
+          bresp <= axi_memory_resp(t);
+        end else bvalid <= 0;
+      end
+
+      // read address
+      if (arvalid && arready) begin
+        request.seen = observed(0, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
+        request.sent = refm.cpl_request(DIR, request.seen, cycle);
+        r_pending.push_back(request.seen);
+        r_pairs.push_back(request);
+        ar_count++;
+      end
+
+      // read data, one read at a time, beats from the memory as it is when they are sent
+      if (rvalid && rready) begin
+        r_beats++;
+        if (r_beat == read_now.seen.beats) begin
+          reading = 0;
+          r_beat = 0;
+          reads++;
+        end
+      end
+      if (!(rvalid && !rready)) begin
+        if (!reading && r_pending.size() > 0 && !hold_reads) begin
+          index = pick_next(r_pending);
+          read_now = r_pairs[index];
+          r_pending.delete(index);
+          r_pairs.delete(index);
+          reading = 1;
+          r_beat = 0;
+        end
+        if (reading && r_beat < read_now.seen.beats && $urandom_range(999) < rvalid_permille) begin
+          rvalid <= 1;
+          rid <= read_now.seen.id;
+          rdata <= read_beat(read_now.seen, r_beat);
+          rresp <= axi_memory_resp(read_now.seen);
+          rlast <= r_beat == read_now.seen.beats - 1;
+          r_beat++;
+        end else rvalid <= 0;
+      end
+      awready <= $urandom_range(999) < ready_permille;
+      wready  <= $urandom_range(999) < ready_permille;
+      arready <= $urandom_range(999) < ready_permille;
     end
-    awready <= $urandom_range(999) < ready_permille;
-    wready  <= $urandom_range(999) < ready_permille;
-    arready <= $urandom_range(999) < ready_permille;
   end
 
 endmodule

@@ -56,6 +56,9 @@ module azd_tb_side
   logic [1:0] s_awburst, s_arburst, s_bresp, s_rresp;
   logic [AZD_AXI_DATA_W-1:0] s_wdata, s_rdata;
   logic [AZD_AXI_STRB_W-1:0] s_wstrb;
+  logic s_awlock, s_arlock;
+  logic [3:0] s_awcache, s_arcache, s_awqos, s_arqos;
+  logic [2:0] s_awprot, s_arprot;
 
   // axi completer port
   logic m_awvalid, m_awready, m_wvalid, m_wready, m_wlast, m_bvalid, m_bready;
@@ -121,10 +124,10 @@ module azd_tb_side
       .s_axi_awlen(s_awlen),
       .s_axi_awsize(s_awsize),
       .s_axi_awburst(s_awburst),
-      .s_axi_awlock(1'b0),
-      .s_axi_awcache(4'd0),
-      .s_axi_awprot(3'd0),
-      .s_axi_awqos(4'd0),
+      .s_axi_awlock(s_awlock),
+      .s_axi_awcache(s_awcache),
+      .s_axi_awprot(s_awprot),
+      .s_axi_awqos(s_awqos),
       .s_axi_wvalid(s_wvalid),
       .s_axi_wready(s_wready),
       .s_axi_wdata(s_wdata),
@@ -141,10 +144,10 @@ module azd_tb_side
       .s_axi_arlen(s_arlen),
       .s_axi_arsize(s_arsize),
       .s_axi_arburst(s_arburst),
-      .s_axi_arlock(1'b0),
-      .s_axi_arcache(4'd0),
-      .s_axi_arprot(3'd0),
-      .s_axi_arqos(4'd0),
+      .s_axi_arlock(s_arlock),
+      .s_axi_arcache(s_arcache),
+      .s_axi_arprot(s_arprot),
+      .s_axi_arqos(s_arqos),
       .s_axi_rvalid(s_rvalid),
       .s_axi_rready(s_rready),
       .s_axi_rid(s_rid),
@@ -290,6 +293,7 @@ module azd_tb_side
       .NAME({NAME, ".axi_master"})
   ) axi_master (
       .clk(clk),
+      .dut_rst_n(dut_active),
       .awvalid(s_awvalid),
       .awready(s_awready),
       .awid(s_awid),
@@ -297,6 +301,10 @@ module azd_tb_side
       .awlen(s_awlen),
       .awsize(s_awsize),
       .awburst(s_awburst),
+      .awlock(s_awlock),
+      .awcache(s_awcache),
+      .awprot(s_awprot),
+      .awqos(s_awqos),
       .wvalid(s_wvalid),
       .wready(s_wready),
       .wdata(s_wdata),
@@ -313,6 +321,10 @@ module azd_tb_side
       .arlen(s_arlen),
       .arsize(s_arsize),
       .arburst(s_arburst),
+      .arlock(s_arlock),
+      .arcache(s_arcache),
+      .arprot(s_arprot),
+      .arqos(s_arqos),
       .rvalid(s_rvalid),
       .rready(s_rready),
       .rid(s_rid),
@@ -322,6 +334,7 @@ module azd_tb_side
   );
 
   azd_axi_slave #(
+      .DIR (RxDir),
       .NAME({NAME, ".axi_slave"})
   ) axi_slave (
       .clk(clk),
@@ -333,6 +346,10 @@ module azd_tb_side
       .awlen(m_awlen),
       .awsize(m_awsize),
       .awburst(m_awburst),
+      .awlock(m_awlock),
+      .awcache(m_awcache),
+      .awprot(m_awprot),
+      .awqos(m_awqos),
       .wvalid(m_wvalid),
       .wready(m_wready),
       .wdata(m_wdata),
@@ -349,6 +366,10 @@ module azd_tb_side
       .arlen(m_arlen),
       .arsize(m_arsize),
       .arburst(m_arburst),
+      .arlock(m_arlock),
+      .arcache(m_arcache),
+      .arprot(m_arprot),
+      .arqos(m_arqos),
       .rvalid(m_rvalid),
       .rready(m_rready),
       .rid(m_rid),
@@ -358,6 +379,7 @@ module azd_tb_side
   );
 
   azd_db_model #(
+      .DIR (TxDir),
       .NAME({NAME, ".doorbell"})
   ) doorbell (
       .clk(clk),

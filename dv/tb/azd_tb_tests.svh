@@ -405,30 +405,6 @@ task automatic test_burst_split();
   finish_test();
 endtask
 
-// one channel of back-to-back 1518-byte packets, rate reported
-task automatic test_single_channel();
-  int channel;
-  longint unsigned start;
-  longint unsigned bytes;
-  power_on();
-  channel = $urandom_range(AZD_PKT_CHANNELS - 1);
-  set_sinks(1, 900, 0, 1000);
-  link_up(40 * mf_len + 20000);
-  for (int i = 0; i < 200; i++) send(0, channel, 1518);
-  for (int i = 0; i < 20; i++) send(1, channel, size_mixed(2048));
-  repeat (1000) @(posedge clk);
-  sink_window_clear();
-  start = cycle;
-  repeat (3000) @(posedge clk);
-  bytes = sink_bytes(1);
-  $display(
-      "FIGURE one channel of 1518-byte packets: %0.2f%% of post-64b/67b lane capacity, metaframe %0d, measured by make %s",
-      100.0 * real'(bytes) / (capacity_bytes_per_cycle(mf_len) * real'(cycle - start)), mf_len,
-      make_target);
-  drain(100000);
-  finish_test();
-endtask
-
 // sinks stall two channels until they reach XOFF at the far scheduler; release drains everything
 task automatic test_sink_xoff();
   bit [AZD_PKT_CHANNELS-1:0] stalled;
@@ -928,7 +904,7 @@ initial begin
           "top_replay_payload"
       ) || selected(
           "top_threshold_errors"
-      )))
+      ) || axi_test_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
@@ -938,7 +914,6 @@ initial if (selected("selftest_axis")) test_selftest_axis();
 initial if (selected("top_smoke")) test_smoke();
 initial if (selected("top_all_channels")) test_all_channels();
 initial if (selected("top_burst_split")) test_burst_split();
-initial if (selected("top_single_channel")) test_single_channel();
 initial if (selected("top_sink_xoff")) test_sink_xoff();
 initial if (selected("top_skew32")) test_skew32();
 initial if (selected("top_skip")) test_skip();
@@ -1004,3 +979,5 @@ initial begin
   end
   if (what != "") measure(what, low, high, one_slice, target, stalls);
 end
+
+`include "azd_tb_tests_axi.svh"

@@ -1,0 +1,845 @@
+// tunnel, doorbell and single-channel tests
+
+int axi_count = 300;
+
+// testbench self-test: an AXI master straight into a slave, and a doorbell model into another through a
+// one-message register, all checked by the reference model
+logic loop_axi_active = 0;
+logic la_awvalid, la_awready, la_wvalid, la_wready, la_wlast, la_bvalid, la_bready;
+logic la_arvalid, la_arready, la_rvalid, la_rready, la_rlast;
+logic [AZD_AXI_ID_W-1:0] la_awid, la_bid, la_arid, la_rid;
+logic [AZD_AXI_ADDR_W-1:0] la_awaddr, la_araddr;
+logic [AZD_AXI_LEN_W-1:0] la_awlen, la_arlen;
+logic [2:0] la_awsize, la_arsize, la_awprot, la_arprot;
+logic [1:0] la_awburst, la_arburst, la_bresp, la_rresp;
+logic la_awlock, la_arlock;
+logic [3:0] la_awcache, la_arcache, la_awqos, la_arqos;
+logic [AZD_AXI_DATA_W-1:0] la_wdata, la_rdata;
+logic [AZD_AXI_STRB_W-1:0] la_wstrb;
+
+azd_axi_master #(
+    .DIR (0),
+    .NAME("loop.axi_master")
+) loop_axi_master (
+    .clk(clk),
+    .dut_rst_n(loop_axi_active),
+    .awvalid(la_awvalid),
+    .awready(la_awready),
+    .awid(la_awid),
+    .awaddr(la_awaddr),
+    .awlen(la_awlen),
+    .awsize(la_awsize),
+    .awburst(la_awburst),
+    .awlock(la_awlock),
+    .awcache(la_awcache),
+    .awprot(la_awprot),
+    .awqos(la_awqos),
+    .wvalid(la_wvalid),
+    .wready(la_wready),
+    .wdata(la_wdata),
+    .wstrb(la_wstrb),
+    .wlast(la_wlast),
+    .bvalid(la_bvalid),
+    .bready(la_bready),
+    .bid(la_bid),
+    .bresp(la_bresp),
+    .arvalid(la_arvalid),
+    .arready(la_arready),
+    .arid(la_arid),
+    .araddr(la_araddr),
+    .arlen(la_arlen),
+    .arsize(la_arsize),
+    .arburst(la_arburst),
+    .arlock(la_arlock),
+    .arcache(la_arcache),
+    .arprot(la_arprot),
+    .arqos(la_arqos),
+    .rvalid(la_rvalid),
+    .rready(la_rready),
+    .rid(la_rid),
+    .rdata(la_rdata),
+    .rresp(la_rresp),
+    .rlast(la_rlast)
+);
+
+azd_axi_slave #(
+    .DIR (0),
+    .NAME("loop.axi_slave")
+) loop_axi_slave (
+    .clk(clk),
+    .dut_rst_n(loop_axi_active),
+    .awvalid(la_awvalid),
+    .awready(la_awready),
+    .awid(la_awid),
+    .awaddr(la_awaddr),
+    .awlen(la_awlen),
+    .awsize(la_awsize),
+    .awburst(la_awburst),
+    .awlock(la_awlock),
+    .awcache(la_awcache),
+    .awprot(la_awprot),
+    .awqos(la_awqos),
+    .wvalid(la_wvalid),
+    .wready(la_wready),
+    .wdata(la_wdata),
+    .wstrb(la_wstrb),
+    .wlast(la_wlast),
+    .bvalid(la_bvalid),
+    .bready(la_bready),
+    .bid(la_bid),
+    .bresp(la_bresp),
+    .arvalid(la_arvalid),
+    .arready(la_arready),
+    .arid(la_arid),
+    .araddr(la_araddr),
+    .arlen(la_arlen),
+    .arsize(la_arsize),
+    .arburst(la_arburst),
+    .arlock(la_arlock),
+    .arcache(la_arcache),
+    .arprot(la_arprot),
+    .arqos(la_arqos),
+    .rvalid(la_rvalid),
+    .rready(la_rready),
+    .rid(la_rid),
+    .rdata(la_rdata),
+    .rresp(la_rresp),
+    .rlast(la_rlast)
+);
+
+logic ld_tx_valid, ld_tx_ready, ld_rx_valid, ld_rx_ready, ld_back_ready, ld_back_valid;
+logic [AZD_DB_W-1:0] ld_tx_data, ld_rx_data, ld_back_data;
+logic [AZD_DB_W-1:0] ld_register;
+logic ld_full = 0;
+assign ld_tx_ready = loop_axi_active && !ld_full;
+assign ld_rx_valid = ld_full;
+assign ld_rx_data = ld_register;
+always @(posedge clk)
+  if (ld_tx_valid && ld_tx_ready) begin
+    ld_register <= ld_tx_data;
+    ld_full <= 1;
+  end else if (ld_rx_valid && ld_rx_ready) ld_full <= 0;
+
+azd_db_model #(
+    .DIR (0),
+    .NAME("loop.db_tx")
+) loop_db_tx (
+    .clk(clk),
+    .dut_rst_n(loop_axi_active),
+    .tx_valid(ld_tx_valid),
+    .tx_ready(ld_tx_ready),
+    .tx_data(ld_tx_data),
+    .rx_valid(1'b0),
+    .rx_ready(ld_back_ready),
+    .rx_data(ld_back_data)
+);
+
+azd_db_model #(
+    .DIR (1),
+    .NAME("loop.db_rx")
+) loop_db_rx (
+    .clk(clk),
+    .dut_rst_n(loop_axi_active),
+    .tx_valid(ld_back_valid),
+    .tx_ready(1'b0),
+    .tx_data(ld_back_data),
+    .rx_valid(ld_rx_valid),
+    .rx_ready(ld_rx_ready),
+    .rx_data(ld_rx_data)
+);
+
+task automatic test_selftest_axi();
+  azd_axi_txn t;
+  azd_axi_txn seen;
+  int errors_before;
+  internal_checks_required = 0;
+  error_free = 0;
+  side_a.port_checks = 0;
+  side_b.port_checks = 0;
+  #1;
+  rst_n_a = 0;
+  rst_n_b = 0;
+  loop_axi_master.aw_gap_permille = 300;
+  loop_axi_master.w_gap_permille = 300;
+  loop_axi_master.ar_gap_permille = 300;
+  loop_axi_master.bready_permille = 600;
+  loop_axi_master.rready_permille = 600;
+  loop_axi_slave.ready_permille = 600;
+  loop_axi_slave.bvalid_permille = 600;
+  loop_axi_slave.rvalid_permille = 600;
+  loop_axi_slave.reorder = 1;
+  loop_db_rx.ready_permille = 400;
+  loop_db_tx.gap_permille = 300;
+  loop_axi_active = 1;
+  for (int i = 0; i < 300; i++) loop_db_tx.push({$urandom, $urandom});
+  loop_axi_master.run_random(axi_count, 500);
+  loop_axi_master.wait_idle(100000);
+  while (refm.db_expected[0].size() != 0 || loop_db_tx.to_send.size() != 0) @(posedge clk);
+  refm.axi_memory_check(0, loop_axi_slave.memory);
+  $display("self-test: %0d writes and %0d reads through the AXI loop, %0d EXOKAY, %0d DECERR",
+           loop_axi_master.writes, loop_axi_master.reads, refm.axi_exokay[0], refm.axi_decerr[0]);
+  if (loop_axi_master.writes + loop_axi_master.reads != axi_count || refm.axi_exokay[0] == 0 ||
+      refm.axi_decerr[0] == 0)
+    fail_now("AXI loop did not complete every transaction with every response kind");
+
+  // the model rejects wrong read data, a wrong response, a duplicate at the completer, SLVERR without an
+  // event and a doorbell out of order
+  refm.max_reports = 0;
+  errors_before = refm.errors;
+  t = loop_axi_master.new_txn(0, 9, loop_axi_master.addr_base, 2, 6, AxiIncr);
+  refm.axi_register(t);
+  refm.axi_accepted(t, cycle);
+  refm.axi_read_beat(t, ~'0, AxiOkay, 0, cycle);
+  if (refm.errors != errors_before + 1) fail_now("model missed wrong read data");
+  refm.axi_read_beat(t, '0, AxiSlvErr, 1, cycle);
+  if (refm.errors != errors_before + 2) fail_now("model missed SLVERR without an event");
+  t = loop_axi_master.new_txn(1, 9, loop_axi_master.addr_base, 1, 6, AxiIncr);
+  loop_axi_master.fill_write(t, 1);
+  refm.axi_register(t);
+  refm.axi_accepted(t, cycle);
+  seen = loop_axi_master.new_txn(1, 9, loop_axi_master.addr_base, 1, 6, AxiIncr);
+  void'(refm.cpl_request(0, seen, cycle));
+  void'(refm.cpl_request(0, seen, cycle));
+  if (refm.errors != errors_before + 3) fail_now("model missed a write issued twice");
+  t.w_sent = 1;
+  refm.axi_write_response(t, AxiExOkay, cycle);
+  if (refm.errors != errors_before + 4) fail_now("model missed a wrong write response");
+  refm.db_send(0, 64'h1, cycle);
+  refm.db_send(0, 64'h2, cycle);
+  refm.db_deliver(0, 64'h2, cycle);
+  refm.db_deliver(0, 64'h1, cycle);
+  if (refm.errors < errors_before + 5) fail_now("model missed doorbells out of order");
+  t = loop_axi_master.new_txn(0, 9, loop_axi_master.addr_base, 1, 6, AxiIncr);
+  refm.axi_register(t);
+  refm.axi_accepted(t, cycle);
+  refm.axi_event_start(0);
+  refm.axi_read_beat(t, '0, AxiSlvErr, 1, cycle);
+  refm.axi_event_end(0);
+  refm.db_expected[0].delete();
+  if (refm.errors < errors_before + 5 || refm.cpl_reads[0].size() != 2)
+    fail_now("model refused SLVERR after an event");
+  refm.cpl_reads[0].delete();
+  refm.errors = errors_before;
+  refm.max_reports = 20;
+  loop_axi_active = 0;
+  finish_test();
+endtask
+
+function automatic bit axi_test_selected();
+  return selected("selftest_axi") || selected("top_axi_random") || selected("top_xoff_axi") || selected("top_peer_reset_axi") ||
+      selected("top_link_fail_axi") || selected("top_msg_order") || selected("top_msg_latency") ||
+      selected("top_axi_rate_write") || selected("top_axi_rate_read") || selected("top_axi_rate_loaded") ||
+      selected("top_single_channel_64");
+endfunction
+
+// random gaps and ready rates on all five channels of both AXI ports and on the doorbells
+function automatic void axi_backpressure(int side, int permille);
+  if (side == 0) begin
+    side_a.axi_master.aw_gap_permille = permille / 2;
+    side_a.axi_master.w_gap_permille = permille / 2;
+    side_a.axi_master.ar_gap_permille = permille / 2;
+    side_a.axi_master.bready_permille = 1000 - permille;
+    side_a.axi_master.rready_permille = 1000 - permille;
+    side_a.axi_slave.ready_permille = 1000 - permille;
+    side_a.axi_slave.bvalid_permille = 1000 - permille;
+    side_a.axi_slave.rvalid_permille = 1000 - permille;
+    side_a.axi_slave.reorder = permille > 0;
+  end else begin
+    side_b.axi_master.aw_gap_permille = permille / 2;
+    side_b.axi_master.w_gap_permille = permille / 2;
+    side_b.axi_master.ar_gap_permille = permille / 2;
+    side_b.axi_master.bready_permille = 1000 - permille;
+    side_b.axi_master.rready_permille = 1000 - permille;
+    side_b.axi_slave.ready_permille = 1000 - permille;
+    side_b.axi_slave.bvalid_permille = 1000 - permille;
+    side_b.axi_slave.rvalid_permille = 1000 - permille;
+    side_b.axi_slave.reorder = permille > 0;
+  end
+endfunction
+
+task automatic axi_random(int side, int count, int write_permille);
+  if (side == 0) side_a.axi_master.run_random(count, write_permille);
+  else side_b.axi_master.run_random(count, write_permille);
+endtask
+
+task automatic axi_wait_idle(int max_cycles);
+  fork
+    side_a.axi_master.wait_idle(max_cycles);
+    side_b.axi_master.wait_idle(max_cycles);
+  join
+endtask
+
+// each completer's memory against what its far requester wrote
+function automatic void axi_memory_check();
+  refm.axi_memory_check(0, side_b.axi_slave.memory);
+  refm.axi_memory_check(1, side_a.axi_slave.memory);
+endfunction
+
+task automatic int_wait(int side, int bit_index, int max_cycles, output bit found);
+  bit [31:0] value;
+  longint unsigned start;
+  start = cycle;
+  found = 0;
+  while (cycle - start < max_cycles) begin
+    reg_read(side, AZD_REG_INT_STATUS, value);
+    if (value[bit_index]) begin
+      found = 1;
+      return;
+    end
+    repeat (16) @(posedge clk);
+  end
+endtask
+
+function automatic int master_in_flight(int side);
+  return side == 0 ? side_a.axi_master.in_flight : side_b.axi_master.in_flight;
+endfunction
+
+// random reads and writes both ways with backpressure everywhere, beside packet traffic on every channel
+task automatic test_axi_random();
+  bit [AZD_PKT_CHANNELS-1:0] stalled = '0;
+  power_on();
+  set_sources(0, 1, 1, 800);
+  set_sources(1, 1, 1, 800);
+  set_sinks(0, 800, 2, 50);
+  set_sinks(1, 800, 2, 50);
+  axi_backpressure(0, 300);
+  axi_backpressure(1, 300);
+  link_up(40 * mf_len + 20000);
+  feeder_stop = 0;
+  fork
+    feed(0, 1, 1518, 0, stalled, 2);
+    feed(1, 1, 1518, 0, stalled, 2);
+  join_none
+  fork
+    axi_random(0, axi_count, 500);
+    axi_random(1, axi_count, 500);
+  join
+  axi_wait_idle(200000);
+  feeder_stop = 1;
+  drain(200000);
+  axi_memory_check();
+  finish_test();
+endtask
+
+// every packet channel held at XOFF by stalled sinks while AXI reads and writes run both ways
+task automatic test_xoff_axi();
+  bit [31:0] xon0;
+  bit [31:0] xon1;
+  bit [31:0] xon2;
+  longint unsigned start;
+  bit all_off;
+  power_on();
+  link_up(40 * mf_len + 20000);
+  stall_channels(0, '1);
+  stall_channels(1, '1);
+  for (int round = 0; round < 6; round++)
+    for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+      send(0, c, 1518);
+      send(1, c, 1518);
+    end
+
+  // both schedulers see every packet channel at XOFF
+  start = cycle;
+  do begin
+    repeat (64) @(posedge clk);
+    all_off = 1;
+    for (int side = 0; side < 2; side++) begin
+      reg_read(side, AZD_REG_XON_STATUS0, xon0);
+      reg_read(side, AZD_REG_XON_STATUS1, xon1);
+      if ({xon1, xon0} != '0) all_off = 0;
+    end
+    if (cycle - start > 100000)
+      fail_now($sformatf("packet channels not all at XOFF (side b XON %h)", {xon1, xon0}));
+  end while (!all_off);
+  $display("every packet channel at XOFF on both sides after %0d cycles", cycle - start);
+
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  fork
+    axi_random(0, axi_count, 500);
+    axi_random(1, axi_count, 500);
+  join
+  axi_wait_idle(200000);
+  for (int side = 0; side < 2; side++) begin
+    reg_read(side, AZD_REG_XON_STATUS0, xon0);
+    reg_read(side, AZD_REG_XON_STATUS1, xon1);
+    reg_read(side, AZD_REG_XON_STATUS2, xon2);
+    if ({xon1, xon0} != '0)
+      fail_now($sformatf("side %0d: packet channels left XOFF while the sinks were stalled", side));
+    if (!xon2[AZD_CH_AXI_RSP-AZD_CH_AXI_REQ])
+      fail_now($sformatf("side %0d: channel 65 at XOFF", side));
+  end
+  $display("%0d AXI transactions each way completed with every packet channel at XOFF", axi_count);
+  stall_channels(0, '0);
+  stall_channels(1, '0);
+  drain(200000);
+  axi_memory_check();
+  finish_test();
+endtask
+
+// side a is reset while its read with ID 3 has been issued by the far completer and is held there; the new
+// read with ID 3 must return its own data and never the old response
+task automatic test_peer_reset_axi();
+  longint unsigned old_address;
+  longint unsigned new_address;
+  longint unsigned b_address;
+  longint unsigned issued;
+  azd_axi_txn old_read;
+  azd_axi_txn new_read;
+  azd_axi_txn b_read;
+  bit [31:0] count;
+  bit found;
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+
+  // distinct known data at both addresses, and at the address of side b's read
+  old_address = side_a.axi_master.addr_base + 64'h2_0000;
+  new_address = side_a.axi_master.addr_base + 64'h2_1000;
+  b_address = side_b.axi_master.addr_base + 64'h2_0000;
+  side_a.axi_master.write(3, old_address, 4);
+  side_a.axi_master.write(3, new_address, 4);
+  side_b.axi_master.write(5, b_address, 4);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+
+  // random traffic both ways, then the reads held at both completers
+  fork
+    axi_random(0, 60, 700);
+    axi_random(1, 60, 700);
+  join_none
+  repeat (400) @(posedge clk);
+  side_b.axi_slave.hold_reads = 1;
+  side_a.axi_slave.hold_reads = 1;
+  issued = side_b.axi_slave.ar_count;
+  old_read = side_a.axi_master.new_txn(0, 3, old_address, 4, 6, AxiIncr);
+  side_a.axi_master.push(old_read);
+  b_read = side_b.axi_master.new_txn(0, 5, b_address, 4, 6, AxiIncr);
+  side_b.axi_master.push(b_read);
+  while (!old_read.cpl_issued || !b_read.cpl_issued) begin
+    if (cycle > 200000) fail_now("held reads never issued at the completers");
+    @(posedge clk);
+  end
+  repeat (50 + $urandom_range(200)) @(posedge clk);
+
+  // reset of side a with traffic in flight both ways
+  refm.open_loss_window(0);
+  refm.open_loss_window(1);
+  refm.db_loss(0);
+  refm.db_loss(1);
+  refm.axi_event_start(1);
+  b_read.slverr_required = 1;
+  $display("side a reset at cycle %0d with %0d and %0d transactions in flight", cycle,
+           master_in_flight(0), master_in_flight(1));
+  reset_assert(0);
+  repeat (20) @(posedge clk);
+  side_a.axi_slave.hold_reads = 0;
+  reset_release(0);
+  repeat (3) @(posedge clk);
+  refm.close_loss_window(0);
+  configure_side(0);
+  link_up(60 * mf_len + 30000);
+  refm.close_loss_window(1);
+  refm.axi_event_effect(1);
+  refm.axi_event_end(1);
+
+  // the new read with ID 3 reaches side b behind the held old one, which is then released
+  issued = side_b.axi_slave.ar_count;
+  new_read = side_a.axi_master.new_txn(0, 3, new_address, 4, 6, AxiIncr);
+  side_a.axi_master.push(new_read);
+  while (!new_read.cpl_issued) begin
+    if (cycle > 400000) fail_now("new read with ID 3 never issued at the completer");
+    @(posedge clk);
+  end
+  side_b.axi_slave.hold_reads = 0;
+  while (!new_read.completed) begin
+    if (cycle > 400000) fail_now("new read with ID 3 never completed");
+    @(posedge clk);
+  end
+  if (!b_read.completed) fail_now("side b's read held at the reset completer never completed");
+  $display("new read with ID 3 completed at cycle %0d", cycle);
+
+  // the tunnel works both ways afterwards
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+  drain(200000);
+  counter_read(1, AZD_CNT_PEER_RESET, count);
+  if (count != 1) fail_now($sformatf("side b counted %0d peer resets, expected 1", count));
+  axi_memory_check();
+  finish_test();
+endtask
+
+// fewer than eight healthy lanes both ways: outstanding and new transactions end with SLVERR, and the tunnel
+// works again once the lanes return
+task automatic test_link_fail_axi();
+  int lanes[$];
+  bit found[2];
+  bit generating;
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+  fork
+    axi_random(0, 40, 500);
+    axi_random(1, 40, 500);
+  join_none
+  repeat (300 + $urandom_range(300)) @(posedge clk);
+
+  // nine lanes stick in each direction
+  for (int l = 0; l < Lanes; l++) lanes.push_back(l);
+  lanes.shuffle();
+  refm.axi_event_start(0);
+  refm.axi_event_start(1);
+  $display("nine lanes stuck each way at cycle %0d with %0d and %0d transactions in flight", cycle,
+           master_in_flight(0), master_in_flight(1));
+  for (int i = 0; i < 9; i++) begin
+    phy_ab.stick(lanes[i], $urandom_range(1));
+    phy_ba.stick(lanes[(i+5)%Lanes], $urandom_range(1));
+  end
+  for (int side = 0; side < 2; side++) begin
+    int_wait(side, AZD_INT_LINK_FAIL, 120 * mf_len + 40000, found[side]);
+    if (!found[side]) fail_now($sformatf("side %0d never raised LINK_FAIL", side));
+    refm.axi_event_effect(side);
+  end
+  $display("LINK_FAIL on both sides at cycle %0d", cycle);
+
+  // new transactions while the link has failed are answered without being sent
+  fork
+    axi_random(0, 30, 500);
+    axi_random(1, 30, 500);
+  join
+  axi_wait_idle(20000);
+
+  for (int l = 0; l < Lanes; l++) begin
+    phy_ab.unstick(l);
+    phy_ba.unstick(l);
+  end
+  link_up(120 * mf_len + 40000);
+  refm.axi_event_end(0);
+  refm.axi_event_end(1);
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+  drain(200000);
+  axi_memory_check();
+  finish_test();
+endtask
+
+// doorbells both ways, with random db_rx_ready and a stretch with side b's db_rx_ready low long enough to
+// take channel 66 to XOFF at side a's scheduler
+task automatic test_msg_order();
+  bit [31:0] xon2;
+  bit found_xoff;
+  int per_side;
+  longint unsigned start;
+  per_side = axi_count;
+  power_on();
+  side_a.doorbell.ready_permille = 300;
+  side_b.doorbell.ready_permille = 300;
+  side_a.doorbell.gap_permille = 300;
+  side_b.doorbell.gap_permille = 300;
+  link_up(40 * mf_len + 20000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+  for (int i = 0; i < per_side; i++) begin
+    side_a.doorbell.push({$urandom, $urandom});
+    side_b.doorbell.push({$urandom, $urandom});
+  end
+  repeat (2000) @(posedge clk);
+
+  // side b stops taking messages until side a sees channel 66 at XOFF
+  side_b.doorbell.hold_rx = 1;
+  for (int i = 0; i < 600; i++) side_a.doorbell.push({$urandom, $urandom});
+  found_xoff = 0;
+  start = cycle;
+  while (!found_xoff && cycle - start < 60000) begin
+    repeat (32) @(posedge clk);
+    reg_read(0, AZD_REG_XON_STATUS2, xon2);
+    found_xoff = !xon2[AZD_CH_MSG-AZD_CH_AXI_REQ];
+  end
+  if (!found_xoff) fail_now("channel 66 never at XOFF with side b's db_rx_ready held low");
+  $display("channel 66 at XOFF at side a %0d cycles after db_rx_ready was held low, %0d messages accepted",
+           cycle - start, side_a.doorbell.sent);
+  repeat (3000) @(posedge clk);
+  side_b.doorbell.hold_rx = 0;
+
+  start = cycle;
+  while (side_a.doorbell.to_send.size() + side_b.doorbell.to_send.size() != 0 ||
+         refm.db_expected[0].size() + refm.db_expected[1].size() != 0) begin
+    if (cycle - start > 200000)
+      fail_now($sformatf("doorbells not delivered: %0d and %0d waiting", refm.db_expected[0].size(),
+                         refm.db_expected[1].size()));
+    repeat (32) @(posedge clk);
+  end
+  drain(100000);
+  finish_test();
+endtask
+
+// doorbell latency: idle, then behind full BurstMax load on all 64 packet channels. A message is timed from
+// the cycle db_tx accepts it to the packer beat that carries its burst word, and the packet data words that
+// leave the packer in later beats ahead of that word are counted
+int msg_fixed_cycles = 4;
+bit msg_watch = 0;
+bit msg_pending = 0;
+bit pk_in_packet_burst = 0;
+longint unsigned pk_traffic_words = 0;
+longint unsigned msg_accept_cycle;
+longint unsigned msg_accept_words;
+longint unsigned msg_latency_max;
+longint unsigned msg_latency_min;
+longint unsigned msg_words_max;
+longint unsigned msg_samples;
+
+always @(negedge clk) begin
+  bit [63:0] word;
+  bit [2:0] kind;
+  if (msg_watch && pk_valid[0] && side_a.dut_active)
+    for (int i = 0; i < AZD_BEAT_WORDS; i++) begin
+      word = pk_data[0][64*i+:64];
+      kind = word[AZD_CW_KIND_HI:AZD_CW_KIND_LO];
+      if (!pk_ctrl[0][i]) begin
+        if (pk_in_packet_burst) pk_traffic_words++;
+      end else if (kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP) begin
+        pk_in_packet_burst = word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] < AZD_PKT_CHANNELS;
+        if (word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] == AZD_CH_MSG && msg_pending) begin
+          msg_pending = 0;
+          if (cycle - msg_accept_cycle > msg_latency_max) msg_latency_max = cycle - msg_accept_cycle;
+          if (cycle - msg_accept_cycle < msg_latency_min) msg_latency_min = cycle - msg_accept_cycle;
+          if (pk_traffic_words - msg_accept_words > msg_words_max)
+            msg_words_max = pk_traffic_words - msg_accept_words;
+          msg_samples++;
+        end
+      end else if (kind == AZD_CW_IDLE) pk_in_packet_burst = 0;
+    end
+  if (msg_watch && side_a.db_tx_valid && side_a.db_tx_ready && side_a.dut_active) begin
+    msg_pending = 1;
+    msg_accept_cycle = cycle;
+    msg_accept_words = pk_traffic_words;
+  end
+end
+
+// one message at a time from side a, at random spacing
+task automatic msg_probe(int samples);
+  longint unsigned target;
+  longint unsigned start;
+  msg_latency_max = 0;
+  msg_latency_min = '1;
+  msg_words_max = 0;
+  msg_samples = 0;
+  msg_watch = 1;
+  for (int i = 0; i < samples; i++) begin
+    repeat (50 + $urandom_range(150)) @(posedge clk);
+    target = msg_samples + 1;
+    start = cycle;
+    side_a.doorbell.push({$urandom, $urandom});
+    while (msg_samples < target) begin
+      if (cycle - start > 5000) fail_now("doorbell never left the packer");
+      @(posedge clk);
+    end
+  end
+  msg_watch = 0;
+endtask
+
+task automatic test_msg_latency();
+  bit [AZD_PKT_CHANNELS-1:0] stalled = '0;
+  int bound_words;
+  mf_len = AZD_MF_LEN_DEFAULT;
+  power_on();
+  link_up(40 * mf_len + 20000);
+
+  msg_probe(40);
+  $display(
+      "FIGURE doorbell latency, packet channels idle: %0d to %0d cycles from db_tx accepted to the packer beat of its burst word, %0d messages, metaframe %0d, measured by make %s",
+      msg_latency_min, msg_latency_max, msg_samples, mf_len, make_target);
+
+  // every packet channel of side a backlogged with packets that split into BurstMax bursts
+  feeder_stop = 0;
+  fork
+    feed(0, 2048, 2048, 0, stalled, 4);
+  join_none
+  repeat (2 * mf_len) @(posedge clk);
+  msg_probe(200);
+  bound_words = burst_max_words + AZD_BEAT_WORDS * msg_fixed_cycles;
+  $display(
+      "FIGURE doorbell latency under BurstMax load on all 64 packet channels: %0d to %0d cycles, at most %0d packet data words left the packer ahead of a message after it was accepted (bound BurstMax/8 plus %0d cycles of the fixed pipeline at 16 words, %0d words), %0d messages, 2048-byte packets, metaframe %0d, measured by make %s",
+      msg_latency_min, msg_latency_max, msg_words_max, msg_fixed_cycles, bound_words, msg_samples, mf_len, make_target);
+  if (msg_words_max > bound_words)
+    fail_now($sformatf("a doorbell waited behind %0d packet data words, bound %0d", msg_words_max,
+                       bound_words));
+  feeder_stop = 1;
+  drain(400000);
+  finish_test();
+endtask
+
+// tunnel rate: 16-beat full-width incrementing bursts back to back, packet channels idle unless loaded
+task automatic axi_stream(int side, bit write, longint unsigned base, int window_bytes, ref bit stop);
+  azd_axi_txn t;
+  longint unsigned offset;
+  offset = 0;
+  while (!stop) begin
+    @(posedge clk);
+    while ((side == 0 ? side_a.axi_master.in_flight : side_b.axi_master.in_flight) < 64) begin
+      if (side == 0) begin
+        t = side_a.axi_master.new_txn(write, $urandom_range(63), base + offset, 16, 6, AxiIncr);
+        if (write) side_a.axi_master.fill_write(t, 1);
+        side_a.axi_master.push(t);
+      end else begin
+        t = side_b.axi_master.new_txn(write, $urandom_range(63), base + offset, 16, 6, AxiIncr);
+        if (write) side_b.axi_master.fill_write(t, 1);
+        side_b.axi_master.push(t);
+      end
+      offset = (offset + 1024) % window_bytes;
+    end
+  end
+endtask
+
+bit stream_stop = 0;
+
+task automatic axi_rate(string what, bit loaded);
+  longint unsigned start;
+  longint unsigned w_start;
+  longint unsigned r_start;
+  longint unsigned window;
+  real w_rate;
+  real r_rate;
+  bit [AZD_PKT_CHANNELS-1:0] stalled = '0;
+  mf_len = AZD_MF_LEN_DEFAULT;
+  power_on();
+  link_up(40 * mf_len + 20000);
+  window = 3 * mf_len * 67 / 64;
+
+  // read data comes from a region the requester wrote first
+  if (what != "write") begin
+    stream_stop = 0;
+    fork
+      axi_stream(1, 1, side_b.axi_master.addr_base, 65536, stream_stop);
+    join_none
+    while (side_b.axi_master.writes < 80) @(posedge clk);
+    stream_stop = 1;
+    axi_wait_idle(50000);
+  end
+  if (loaded) begin
+    feeder_stop = 0;
+    fork
+      feed(0, 64, 1518, 0, stalled, 4);
+      feed(1, 64, 1518, 0, stalled, 4);
+    join_none
+  end
+  stream_stop = 0;
+  fork
+    if (what != "read") axi_stream(0, 1, side_a.axi_master.addr_base, 65536, stream_stop);
+    if (what != "write") axi_stream(1, 0, side_b.axi_master.addr_base, 65536, stream_stop);
+  join_none
+  repeat (mf_len) @(posedge clk);
+  start = cycle;
+  w_start = side_a.axi_master.w_beats;
+  r_start = side_b.axi_master.r_beats;
+  repeat (window) @(posedge clk);
+  w_rate = real'(side_a.axi_master.w_beats - w_start) / real'(cycle - start);
+  r_rate = real'(side_b.axi_master.r_beats - r_start) / real'(cycle - start);
+  stream_stop = 1;
+  feeder_stop = 1;
+  if (what != "read")
+    $display(
+        "FIGURE tunnel write rate%s: %0.2f%% of one W beat per cycle at s_axi (16-beat 512-bit INCR writes back to back, completer memory always ready), %0d cycles, metaframe %0d%s, measured by make %s",
+        loaded ? " with every packet channel at full load (uniform 64..1518-byte packets)" :
+        ", packet channels idle", 100.0 * w_rate, cycle - start, mf_len, loaded ? ", reported only" :
+        ", target 90%", make_target);
+  if (what != "write")
+    $display(
+        "FIGURE tunnel read rate%s: %0.2f%% of one R beat per cycle at s_axi (16-beat 512-bit INCR reads back to back, completer memory always ready), %0d cycles, metaframe %0d%s, measured by make %s",
+        loaded ? " with every packet channel at full load (uniform 64..1518-byte packets)" :
+        ", packet channels idle", 100.0 * r_rate, cycle - start, mf_len, loaded ? ", reported only" :
+        ", target 90%", make_target);
+  if (!loaded && what != "read" && w_rate < 0.9)
+    fail_now($sformatf("write rate %0.2f%% below the 90%% target", 100.0 * w_rate));
+  if (!loaded && what != "write" && r_rate < 0.9)
+    fail_now($sformatf("read rate %0.2f%% below the 90%% target", 100.0 * r_rate));
+  axi_wait_idle(100000);
+  drain(400000);
+  axi_memory_check();
+  finish_test();
+endtask
+
+// one channel alone, judged: 1518-byte packets against the post-64b/67b capacity, 64-byte packets against
+// one ingress port's rate of one packet per cycle
+task automatic test_one_channel(int bytes, real target);
+  int channel;
+  longint unsigned start;
+  longint unsigned delivered;
+  longint unsigned packets;
+  real ratio;
+  mf_len = AZD_MF_LEN_DEFAULT;
+  power_on();
+  channel = $urandom_range(AZD_PKT_CHANNELS - 1);
+  set_sources(0, 0, 0, 0);
+  link_up(40 * mf_len + 20000);
+  feeder_stop = 0;
+  fork
+    while (!feeder_stop) begin
+      while (queued_channel(0, channel) < 16) send(0, channel, bytes);
+      @(posedge clk);
+    end
+  join_none
+  for (int i = 0; i < 20; i++) send(1, channel, size_mixed(2048));
+  repeat (mf_len) @(posedge clk);
+  sink_window_clear();
+  packets = side_b.sink0.packets + side_b.sink1.packets;
+  start = cycle;
+  repeat (3 * mf_len * 67 / 64) @(posedge clk);
+  delivered = sink_bytes(1);
+  packets = side_b.sink0.packets + side_b.sink1.packets - packets;
+  feeder_stop = 1;
+  if (bytes >= 1024) begin
+    ratio = real'(delivered) / (capacity_bytes_per_cycle(mf_len) * real'(cycle - start));
+    $display(
+        "FIGURE one channel of %0d-byte packets alone: %0.2f%% of post-64b/67b lane capacity, channel %0d, %0d cycles, metaframe %0d, target %0.0f%%, measured by make %s",
+        bytes, 100.0 * ratio, channel, cycle - start, mf_len, 100.0 * target, make_target);
+  end else begin
+    ratio = real'(packets) / real'(cycle - start);
+    $display(
+        "FIGURE one channel of %0d-byte packets alone: %0.2f%% of one packet per cycle (one ingress port), %0.2f%% of post-64b/67b lane capacity, channel %0d, %0d cycles, metaframe %0d, target %0.0f%%, measured by make %s",
+        bytes, 100.0 * ratio,
+        100.0 * real'(delivered) / (capacity_bytes_per_cycle(mf_len) * real'(cycle - start)), channel,
+        cycle - start, mf_len, 100.0 * target, make_target);
+  end
+  if (ratio < target)
+    fail_now($sformatf("one channel of %0d-byte packets: %0.2f%% below the %0.0f%% target", bytes,
+                       100.0 * ratio, 100.0 * target));
+  drain(100000);
+  finish_test();
+endtask
+
+initial begin
+  void'($value$plusargs("axi_count=%d", axi_count));
+  if (selected("selftest_axi")) test_selftest_axi();
+  if (selected("top_axi_random")) test_axi_random();
+  if (selected("top_xoff_axi")) test_xoff_axi();
+  if (selected("top_peer_reset_axi")) test_peer_reset_axi();
+  if (selected("top_link_fail_axi")) test_link_fail_axi();
+  if (selected("top_msg_order")) test_msg_order();
+  if (selected("top_msg_latency")) test_msg_latency();
+  if (selected("top_axi_rate_write")) axi_rate("write", 0);
+  if (selected("top_axi_rate_read")) axi_rate("read", 0);
+  if (selected("top_axi_rate_loaded")) axi_rate("both", 1);
+  if (selected("top_single_channel")) test_one_channel(1518, 0.90);
+  if (selected("top_single_channel_64")) test_one_channel(64, 0.85);
+end
