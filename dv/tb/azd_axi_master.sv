@@ -321,6 +321,13 @@ module azd_axi_master
     in_flight = 0;
   endfunction
 
+  function automatic int accepted_open();
+    int total;
+    total = 0;
+    for (int i = 0; i < Ids; i++) total += b_wait[i].size() + r_wait[i].size();
+    return total;
+  endfunction
+
   function automatic void present_aw(azd_axi_txn t);
     awvalid <= 1;
     awid <= t.id;
@@ -363,6 +370,12 @@ module azd_axi_master
       r_stalled = 0;
     end else begin
       was_active = 1;
+
+      // at most 32 transactions accepted and not yet answered
+      if ((awvalid && awready) || (arvalid && arready)) begin
+        if (accepted_open() + (awvalid && awready) + (arvalid && arready) > AZD_AXI_MAX_OUTSTANDING)
+          fail($sformatf("request accepted with %0d transactions outstanding", accepted_open()));
+      end
 
       // write address
       if (awvalid && awready) begin

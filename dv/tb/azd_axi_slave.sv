@@ -73,6 +73,8 @@ module azd_axi_slave
   longint unsigned aw_count;
   longint unsigned ar_count;
   longint unsigned r_beats;
+  longint unsigned b_count;
+  longint unsigned rlast_count;
   int errors;
 
   // requests held stalled, for the stability check
@@ -98,6 +100,8 @@ module azd_axi_slave
     aw_count = 0;
     ar_count = 0;
     r_beats = 0;
+    b_count = 0;
+    rlast_count = 0;
     errors = 0;
     aw_stalled = 0;
     w_stalled = 0;
@@ -201,6 +205,8 @@ module azd_axi_slave
     if (!dut_rst_n) begin
       writes_open.delete();
       w_buffer.delete();
+      b_count = aw_count;
+      rlast_count = ar_count;
       b_queue.delete();
       r_pending.delete();
       r_pairs.delete();
@@ -307,6 +313,12 @@ module azd_axi_slave
           r_beat++;
         end else rvalid <= 0;
       end
+      // the completer keeps at most 32 requests outstanding
+      if (bvalid && bready) b_count++;
+      if (rvalid && rready && rlast) rlast_count++;
+      if (aw_count + ar_count - b_count - rlast_count > AZD_AXI_MAX_OUTSTANDING)
+        fail($sformatf("%0d requests outstanding at the completer", aw_count + ar_count - b_count -
+                       rlast_count));
       awready <= $urandom_range(999) < ready_permille;
       wready  <= $urandom_range(999) < ready_permille;
       arready <= $urandom_range(999) < ready_permille;
