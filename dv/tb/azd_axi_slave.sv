@@ -62,6 +62,18 @@ module azd_axi_slave
   } request_t;
   request_t writes_open[$];
   request_t read_now;
+
+  // requests and write beats wait for the falling edge to be checked, so that a requester model that
+  // registers a request at the same rising edge is seen first
+  typedef struct {
+    azd_axi_txn seen;
+    int beat;
+    bit [AZD_AXI_DATA_W-1:0] data;
+    bit [AZD_AXI_STRB_W-1:0] strb;
+    bit last;
+  } check_t;
+  check_t to_check[$];
+  azd_axi_txn w_matched[$];
   bit reading;
   int w_beat;
   int r_beat;
@@ -205,6 +217,8 @@ module azd_axi_slave
     if (!dut_rst_n) begin
       writes_open.delete();
       w_buffer.delete();
+      to_check.delete();
+      w_matched.delete();
       b_count = aw_count;
       rlast_count = ar_count;
       b_queue.delete();
@@ -240,8 +254,8 @@ module azd_axi_slave
       // write address
       if (awvalid && awready) begin
         request.seen = observed(1, awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
-        request.sent = refm.cpl_request(DIR, request.seen, cycle);
         writes_open.push_back(request);
+        to_check.push_back('{request.seen, -1, '0, '0, 0});
         aw_count++;
       end
 
@@ -251,10 +265,7 @@ module azd_axi_slave
         request = writes_open[0];
         {beat_data, beat_strb, beat_last} = w_buffer.pop_front();
         write_beat(request.seen, w_beat, beat_data, beat_strb);
-        if (request.sent != null)
-          refm.cpl_write_beat(request.sent, w_beat, beat_data, beat_strb, beat_last, cycle);
-        else if (beat_last != (w_beat == request.seen.beats - 1))
-          fail($sformatf("WLAST %0d on beat %0d of %0d", beat_last, w_beat, request.seen.beats));
+        to_check.push_back('{request.seen, w_beat, beat_data, beat_strb, beat_last});
         w_beat++;
         if (w_beat == request.seen.beats) begin
           b_queue.push_back(request.seen);
@@ -280,8 +291,8 @@ module azd_axi_slave
       // read address
       if (arvalid && arready) begin
         request.seen = observed(0, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
-        request.sent = refm.cpl_request(DIR, request.seen, cycle);
         r_pending.push_back(request.seen);
+        to_check.push_back('{request.seen, -1, '0, '0, 0});
         r_pairs.push_back(request);
         ar_count++;
       end
@@ -322,6 +333,24 @@ module azd_axi_slave
       awready <= $urandom_range(999) < ready_permille;
       wready  <= $urandom_range(999) < ready_permille;
       arready <= $urandom_range(999) < ready_permille;
+    end
+  end
+
+  always @(negedge clk) begin
+    check_t entry;
+    azd_axi_txn sent;
+    while (to_check.size() > 0) begin
+      entry = to_check.pop_front();
+      if (entry.beat < 0) begin
+        sent = refm.cpl_request(DIR, entry.seen, cycle);
+        if (entry.seen.write) w_matched.push_back(sent);
+      end else begin
+        sent = w_matched[0];
+        if (sent != null) refm.cpl_write_beat(sent, entry.beat, entry.data, entry.strb, entry.last, cycle);
+        else if (entry.last != (entry.beat == entry.seen.beats - 1))
+          fail($sformatf("WLAST %0d on beat %0d of %0d", entry.last, entry.beat, entry.seen.beats));
+        if (entry.beat == entry.seen.beats - 1) void'(w_matched.pop_front());
+      end
     end
   end
 

@@ -168,6 +168,7 @@ task automatic test_selftest_axi();
   loop_axi_slave.bvalid_permille = 600;
   loop_axi_slave.rvalid_permille = 600;
   loop_axi_slave.reorder = 1;
+  loop_axi_master.max_active = AZD_AXI_MAX_OUTSTANDING;
   loop_db_rx.ready_permille = 400;
   loop_db_tx.gap_permille = 300;
   loop_axi_active = 1;
