@@ -121,7 +121,9 @@ top_all_channels         all 64 channels, random sizes 1 to      invariants
 top_burst_split          the 513-byte packet with BurstMax 256,  a lane monitor sees bursts of 256,
                          BurstShort 64 and BurstMin 64, then     192 and 65 bytes, then 256, 256
                          BurstMin off                            and 1
-top_single_channel       one channel of back-to-back 1518-byte   invariants, rate reported
+top_single_channel       one channel of back-to-back 1518-byte   90% of the capacity
+                         packets
+top_single_channel_64    one channel of back-to-back 64-byte     85% of one packet per cycle
                          packets
 top_sink_xoff            sinks stall channels until they reach   the XOFF bound and the buffer
                          XOFF                                    depths hold
@@ -158,6 +160,21 @@ top_lost_reset_cal       errors on control words with the        states held and
                          reset-calendar bit set                  overflow
 top_xoff_axi             every packet channel held at XOFF       every AXI transaction completes
                          while AXI reads and writes run
+top_axi_random           random reads and writes both ways over  invariants, each completer memory
+                         every burst type, size, length and ID,  equal to the model
+                         with exclusive accesses, backpressure
+                         on every AXI channel and packet
+                         traffic on every channel
+top_link_fail_axi        nine lanes stick each way with AXI in   SLVERR as predicted, new requests
+                         flight, then recover                    never sent, tunnel works again
+top_msg_order            doorbells both ways, random             every message once and in order
+                         ``db_rx_ready``, channel 66 at XOFF
+top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle
+                         channels idle, memory always ready
+top_axi_rate_read        16-beat full-width INCR reads, packet   90% of one R beat per cycle
+                         channels idle, memory always ready
+top_axi_rate_loaded      writes one way and reads the other      reported, not judged
+                         beside full packet load
 top_replay_payload       payload words with bit 63 set, errors   invariants
                          forcing replays
 top_reverse_errors       errors on the reverse direction only,   no duplicate
@@ -216,6 +233,18 @@ Figure                                      Target        Run
 uniform 64 to 1518 bytes, all channels      92%           top_rate_uniform
 64-byte packets, all channels               85%           top_rate_64
 64-byte packets, one slice                  reported      top_rate_one_slice
+one channel of 1518-byte packets            90%           top_single_channel
+one channel of 64-byte packets              85% of one    top_single_channel_64
+                                            packet per
+                                            cycle
+tunnel writes, 16-beat INCR, channels idle  90% of one W  top_axi_rate_write
+                                            beat per
+                                            cycle
+tunnel reads, 16-beat INCR, channels idle   90% of one R  top_axi_rate_read
+                                            beat per
+                                            cycle
+doorbell wait behind full BurstMax load     BurstMax / 8  top_msg_latency
+                                            words
 goodput at 1e-6 errors per bit per lane     80%           top_error_soak
 stuck lane to traffic resumed               8 metaframes  top_lane_stuck
 line and branch coverage                    90%           coverage
