@@ -46,9 +46,9 @@ These are checked in every top-level test:
 * per channel, the data delivered equals the data sent, in order and without
   duplication, and in C2C every packet that differs carries the error flag;
 * no receive buffer ever exceeds its depth, and POOL_GUARD stays zero;
-* after the scheduler samples ``fc_xon[c]`` low, at most
-  ``2 x BurstMax / 8`` data words of channel ``c`` leave the packer, replays
-  excluded;
+* after the scheduler samples ``fc_xon[c]`` low, no more data words of
+  channel ``c`` leave the packer than the transmitter bound of
+  :doc:`flow_control`, replays excluded;
 * every AXI transaction completes exactly once, with OKAY or the response of
   the memory unless the model predicts SLVERR, and same-ID responses return
   in request order;

@@ -32,10 +32,11 @@ azd_beat_dec #(
 
 int check_errors = 0;
 int pool_max[2][AZD_SLICES];
-int xoff_bound_words = 2 * AZD_BURST_MAX_DEFAULT;
+int xoff_bound_words = AZD_BEAT_WORDS * 8;
 longint unsigned xoff_start[2][AZD_CHANNELS];
 bit xoff_seen[2][AZD_CHANNELS];
 bit xoff_pending[2][AZD_CHANNELS];
+bit xoff_closing[2][AZD_CHANNELS];
 longint unsigned xoff_events[2];
 longint unsigned xoff_max_words[2];
 longint unsigned watchdog_cycles = 200000;
@@ -69,8 +70,9 @@ function automatic bit side_active(int side);
 endfunction
 
 // no pool above its rows; after the scheduler samples XOFF at most the bound of further words leave the
-// packer. Checked at the falling edge, where fc_xon holds the value the next rising edge samples and the
-// packer count holds every beat consumed up to the last rising edge.
+// packer, up to and including the beat of the edge that samples XON again. Checked at the falling edge,
+// where fc_xon holds the value the next rising edge samples and the packer count holds every beat consumed
+// up to the last rising edge.
 always @(negedge clk) begin
   longint unsigned words;
   if (cycle > watchdog_cycles) begin
@@ -83,6 +85,7 @@ always @(negedge clk) begin
         for (int c = 0; c < AZD_CHANNELS; c++) begin
           xoff_seen[s][c] = 0;
           xoff_pending[s][c] = 0;
+          xoff_closing[s][c] = 0;
         end
         continue;
       end
@@ -94,17 +97,7 @@ always @(negedge clk) begin
               "side %0d pool %0d holds %0d rows of %0d", s, p, pool_used[s][p], AZD_POOL_ROWS));
       end
       for (int c = 0; c < AZD_CHANNELS; c++) begin
-        if (sched_xon[s][c]) begin
-          xoff_seen[s][c] = 0;
-          xoff_pending[s][c] = 0;
-        end else if (!xoff_seen[s][c]) begin
-          xoff_seen[s][c] = 1;
-          xoff_pending[s][c] = 1;
-          xoff_events[s]++;
-        end else if (xoff_pending[s][c]) begin
-          xoff_pending[s][c] = 0;
-          xoff_start[s][c]   = packer_words(s, c);
-        end else begin
+        if (xoff_closing[s][c] || (xoff_seen[s][c] && !xoff_pending[s][c])) begin
           words = packer_words(s, c) - xoff_start[s][c];
           if (words > xoff_max_words[s]) xoff_max_words[s] = words;
           if (words > xoff_bound_words) begin
@@ -117,6 +110,19 @@ always @(negedge clk) begin
                        ));
             xoff_start[s][c] = packer_words(s, c);
           end
+          xoff_closing[s][c] = 0;
+        end
+        if (xoff_pending[s][c]) begin
+          xoff_pending[s][c] = 0;
+          xoff_start[s][c]   = packer_words(s, c);
+        end
+        if (xoff_seen[s][c] && sched_xon[s][c]) begin
+          xoff_seen[s][c] = 0;
+          xoff_closing[s][c] = 1;
+        end else if (!xoff_seen[s][c] && !sched_xon[s][c]) begin
+          xoff_seen[s][c] = 1;
+          xoff_pending[s][c] = 1;
+          xoff_events[s]++;
         end
       end
     end

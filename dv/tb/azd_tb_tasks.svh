@@ -167,7 +167,6 @@ function automatic void set_burst_bounds(int max_words);
   dec_pk_a.burst_max_words = max_words;
   dec_pk_b.burst_max_words = max_words;
   burst_max_words = max_words;
-  xoff_bound_words = 2 * max_words;
 endfunction
 
 // traffic

@@ -721,6 +721,8 @@ task automatic axi_rate(string what, bit loaded);
   longint unsigned window;
   real w_rate;
   real r_rate;
+  string condition;
+  string judged;
   bit [AZD_PKT_CHANNELS-1:0] stalled = '0;
   mf_len = AZD_MF_LEN_DEFAULT;
   power_on();
@@ -758,18 +760,21 @@ task automatic axi_rate(string what, bit loaded);
   r_rate = real'(side_b.axi_master.r_beats - r_start) / real'(cycle - start);
   stream_stop = 1;
   feeder_stop = 1;
+  if (loaded) begin
+    condition = " with every packet channel at full load (uniform 64..1518-byte packets)";
+    judged = ", reported only";
+  end else begin
+    condition = ", packet channels idle";
+    judged = ", target 90%";
+  end
   if (what != "read")
     $display(
         "FIGURE tunnel write rate%s: %0.2f%% of one W beat per cycle at s_axi (16-beat 512-bit INCR writes back to back, completer memory always ready), %0d cycles, metaframe %0d%s, measured by make %s",
-        loaded ? " with every packet channel at full load (uniform 64..1518-byte packets)" :
-        ", packet channels idle", 100.0 * w_rate, cycle - start, mf_len, loaded ? ", reported only" :
-        ", target 90%", make_target);
+        condition, 100.0 * w_rate, cycle - start, mf_len, judged, make_target);
   if (what != "write")
     $display(
         "FIGURE tunnel read rate%s: %0.2f%% of one R beat per cycle at s_axi (16-beat 512-bit INCR reads back to back, completer memory always ready), %0d cycles, metaframe %0d%s, measured by make %s",
-        loaded ? " with every packet channel at full load (uniform 64..1518-byte packets)" :
-        ", packet channels idle", 100.0 * r_rate, cycle - start, mf_len, loaded ? ", reported only" :
-        ", target 90%", make_target);
+        condition, 100.0 * r_rate, cycle - start, mf_len, judged, make_target);
   if (!loaded && what != "read" && w_rate < 0.9)
     fail_now($sformatf("write rate %0.2f%% below the 90%% target", 100.0 * w_rate));
   if (!loaded && what != "write" && r_rate < 0.9)
