@@ -595,15 +595,15 @@ task automatic test_msg_order();
 endtask
 
 // doorbell latency: idle, then behind full BurstMax load on all 64 packet channels. A message is timed from
-// the cycle db_tx accepts it to the packer beat that carries its burst word, and the packet data words that
-// leave the packer in later beats ahead of that word are counted
-int msg_fixed_cycles = 4;
+// the cycle db_tx accepts it to the packer beat that carries its burst word, and its wait is the number of
+// words that leave the packer after the packer's message slot takes it and ahead of that burst word
+int msg_fixed_words = 48;
 bit msg_watch = 0;
-bit msg_pending = 0;
-bit pk_in_packet_burst = 0;
-longint unsigned pk_traffic_words = 0;
+bit msg_accepted = 0;
+bit msg_taken = 0;
+longint unsigned pk_words_out = 0;
 longint unsigned msg_accept_cycle;
-longint unsigned msg_accept_words;
+longint unsigned msg_take_words;
 longint unsigned msg_latency_max;
 longint unsigned msg_latency_min;
 longint unsigned msg_words_max;
@@ -612,28 +612,31 @@ longint unsigned msg_samples;
 always @(negedge clk) begin
   bit [63:0] word;
   bit [2:0] kind;
-  if (msg_watch && pk_valid[0] && side_a.dut_active)
+  if (msg_watch && pk_valid[0] && side_a.dut_active) begin
     for (int i = 0; i < AZD_BEAT_WORDS; i++) begin
       word = pk_data[0][64*i+:64];
       kind = word[AZD_CW_KIND_HI:AZD_CW_KIND_LO];
-      if (!pk_ctrl[0][i]) begin
-        if (pk_in_packet_burst) pk_traffic_words++;
-      end else if (kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP) begin
-        pk_in_packet_burst = word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] < AZD_PKT_CHANNELS;
-        if (word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] == AZD_CH_MSG && msg_pending) begin
-          msg_pending = 0;
-          if (cycle - msg_accept_cycle > msg_latency_max) msg_latency_max = cycle - msg_accept_cycle;
-          if (cycle - msg_accept_cycle < msg_latency_min) msg_latency_min = cycle - msg_accept_cycle;
-          if (pk_traffic_words - msg_accept_words > msg_words_max)
-            msg_words_max = pk_traffic_words - msg_accept_words;
-          msg_samples++;
-        end
-      end else if (kind == AZD_CW_IDLE) pk_in_packet_burst = 0;
+      if (pk_ctrl[0][i] && (kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP) &&
+          word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] == AZD_CH_MSG && msg_taken) begin
+        msg_taken = 0;
+        msg_accepted = 0;
+        if (cycle - msg_accept_cycle > msg_latency_max) msg_latency_max = cycle - msg_accept_cycle;
+        if (cycle - msg_accept_cycle < msg_latency_min) msg_latency_min = cycle - msg_accept_cycle;
+        if (pk_words_out + i - msg_take_words > msg_words_max)
+          msg_words_max = pk_words_out + i - msg_take_words;
+        msg_samples++;
+      end
     end
+    pk_words_out += AZD_BEAT_WORDS;
+  end
   if (msg_watch && side_a.db_tx_valid && side_a.db_tx_ready && side_a.dut_active) begin
-    msg_pending = 1;
+    msg_accepted = 1;
     msg_accept_cycle = cycle;
-    msg_accept_words = pk_traffic_words;
+  end
+  if (msg_watch && msg_accepted && !msg_taken && side_a.u_dut.u_core.mg_tx_valid &&
+      side_a.u_dut.u_core.pk_mg_ready) begin
+    msg_taken = 1;
+    msg_take_words = pk_words_out;
   end
 end
 
@@ -668,8 +671,8 @@ task automatic test_msg_latency();
 
   msg_probe(40);
   $display(
-      "FIGURE doorbell latency, packet channels idle: %0d to %0d cycles from db_tx accepted to the packer beat of its burst word, %0d messages, metaframe %0d, measured by make %s",
-      msg_latency_min, msg_latency_max, msg_samples, mf_len, make_target);
+      "FIGURE doorbell latency, packet channels idle: %0d to %0d cycles from db_tx accepted to the packer beat of its burst word, at most %0d words ahead of it after the slot took it, %0d messages, metaframe %0d, measured by make %s",
+      msg_latency_min, msg_latency_max, msg_words_max, msg_samples, mf_len, make_target);
 
   // every packet channel of side a backlogged with packets that split into BurstMax bursts
   feeder_stop = 0;
@@ -678,10 +681,10 @@ task automatic test_msg_latency();
   join_none
   repeat (2 * mf_len) @(posedge clk);
   msg_probe(200);
-  bound_words = burst_max_words + AZD_BEAT_WORDS * msg_fixed_cycles;
+  bound_words = burst_max_words + msg_fixed_words;
   $display(
-      "FIGURE doorbell latency under BurstMax load on all 64 packet channels: %0d to %0d cycles, at most %0d packet data words left the packer ahead of a message after it was accepted (bound BurstMax/8 plus %0d cycles of the fixed pipeline at 16 words, %0d words), %0d messages, 2048-byte packets, metaframe %0d, measured by make %s",
-      msg_latency_min, msg_latency_max, msg_words_max, msg_fixed_cycles, bound_words, msg_samples, mf_len, make_target);
+      "FIGURE doorbell latency under BurstMax load on all 64 packet channels: %0d to %0d cycles, at most %0d words left the packer between the message slot taking a message and its burst word (bound BurstMax/8 plus the fixed %0d words, %0d words), %0d messages, 2048-byte packets, metaframe %0d, measured by make %s",
+      msg_latency_min, msg_latency_max, msg_words_max, msg_fixed_words, bound_words, msg_samples, mf_len, make_target);
   if (msg_words_max > bound_words)
     fail_now($sformatf("a doorbell waited behind %0d packet data words, bound %0d", msg_words_max,
                        bound_words));
