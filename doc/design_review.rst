@@ -93,7 +93,7 @@ A covering test marked as not yet written is in the plan of
      - target missed
      - The doorbell bypasses the read pipeline and goes at the packer's next
        burst boundary.
-     - top_msg_latency (not yet written)
+     - top_msg_latency
    * - R11
      - A lane sticks. Every beat fails until the map changes, eight attempts
        ran out within half a metaframe, and a full retrain overtook the
@@ -144,7 +144,7 @@ A covering test marked as not yet written is in the plan of
      - Requests carry the far side's epoch. On a new epoch the unissued ones
        are dropped, and the issued ones finish with their responses
        discarded.
-     - top_peer_reset_axi (not yet written)
+     - top_peer_reset_axi
    * - C5
      - The headroom was the larger of the loop and the unacknowledged limit.
        After a replay commits the whole window, the XOFF it raises still
