@@ -795,6 +795,7 @@ task automatic test_one_channel(int bytes, real target);
   longint unsigned start;
   longint unsigned delivered;
   longint unsigned packets;
+  longint unsigned ingress;
   real ratio;
   mf_len = AZD_MF_LEN_DEFAULT;
   power_on();
@@ -812,10 +813,12 @@ task automatic test_one_channel(int bytes, real target);
   repeat (mf_len) @(posedge clk);
   sink_window_clear();
   packets = side_b.sink0.packets + side_b.sink1.packets;
+  ingress = side_a.src0.packets_done + side_a.src1.packets_done;
   start = cycle;
   repeat (3 * mf_len * 67 / 64) @(posedge clk);
   delivered = sink_bytes(1);
   packets = side_b.sink0.packets + side_b.sink1.packets - packets;
+  ingress = side_a.src0.packets_done + side_a.src1.packets_done - ingress;
   feeder_stop = 1;
   if (bytes >= 1024) begin
     ratio = real'(delivered) / (capacity_bytes_per_cycle(mf_len) * real'(cycle - start));
@@ -825,10 +828,10 @@ task automatic test_one_channel(int bytes, real target);
   end else begin
     ratio = real'(packets) / real'(cycle - start);
     $display(
-        "FIGURE one channel of %0d-byte packets alone: %0.2f%% of one packet per cycle (one ingress port), %0.2f%% of post-64b/67b lane capacity, channel %0d, %0d cycles, metaframe %0d, target %0.0f%%, measured by make %s",
+        "FIGURE one channel of %0d-byte packets alone: %0.2f%% of one packet per cycle (one ingress port), %0.2f%% of post-64b/67b lane capacity, ingress took %0.2f packets per cycle, channel %0d, %0d cycles, metaframe %0d, target %0.0f%%, measured by make %s",
         bytes, 100.0 * ratio,
-        100.0 * real'(delivered) / (capacity_bytes_per_cycle(mf_len) * real'(cycle - start)), channel,
-        cycle - start, mf_len, 100.0 * target, make_target);
+        100.0 * real'(delivered) / (capacity_bytes_per_cycle(mf_len) * real'(cycle - start)),
+        real'(ingress) / real'(cycle - start), channel, cycle - start, mf_len, 100.0 * target, make_target);
   end
   if (ratio < target)
     fail_now($sformatf("one channel of %0d-byte packets: %0.2f%% below the %0.0f%% target", bytes,
