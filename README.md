@@ -83,7 +83,12 @@ directions.
 | 1518-byte packets, six sinks stalled | 96.6% | none | `make test` (top_rate_1518) |
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 92.1% of error-free | 80% | `make test` (top_error_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
-| one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
+| one channel of 1518-byte packets alone | 91.2% | 90% | `make test` (top_single_channel) |
+| one channel of 64-byte packets alone, packets per cycle | 0.41 | 0.85 | `make test` (top_single_channel_64) |
+| tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle at `s_axi` | 0.973 | 0.90 | `make test` (top_axi_rate_write) |
+| tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle at `s_axi` | 0.941 | 0.90 | `make test` (top_axi_rate_read) |
+| tunnel writes and reads beside full packet load on every channel (reported, not judged) | 0.025 each | none | `make test` (top_axi_rate_loaded) |
+| doorbell wait under BurstMax load on all 64 packet channels, words from the message slot to its burst word | 75 | BurstMax / 8 + 48 = 80 | `make test` (top_msg_latency) |
 
 The completer alone, in the `axi_cpl` unit bench with a memory that is
 always ready, presents 16-beat writes at 0.942 W beats per cycle
@@ -92,10 +97,16 @@ always ready, presents 16-beat writes at 0.942 W beats per cycle
 this is 16 of every 17 cycles.
 
 Every top-level run checks each channel's data exactly (order, no loss, no
-duplication), the pool bound, the XOFF bound and the disparity bound. The
-testbench still checks the former XOFF bound of 2 x BurstMax words, not the
-128 words of doc/flow_control.rst. The error soak of `make test` runs two 50,000-cycle windows,
-not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
+duplication), the pool bound, the XOFF bound of 128 words of
+doc/flow_control.rst and the disparity bound. Tunnel runs also check every
+AXI response and read beat against a reference memory, every request issued
+on the far `m_axi` against the one accepted on `s_axi`, and at the end each
+completer's memory against the model. The tunnel rates use a memory that is
+always ready and metaframes of 2048 blocks, over three metaframes; with
+every packet channel loaded, channel 64 gets its DRR share of 1/66. The
+doorbell wait counts every word that leaves the packer after the message
+slot takes the message, 200 messages behind 2048-byte packets. The error
+soak of `make test` runs two 50,000-cycle windows, not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
 runs the full length outside CI and was not run for this figure.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
@@ -121,13 +132,18 @@ fails, with its reason.
 - The coverage and formal targets are not in CI yet; they join once every
   unit runs at the top level. The retry protocol is model-checked by
   `make model` outside CI.
-- The testbench's XOFF check uses the former bound of 2 x BurstMax words
-  (64 with the reset BurstMax), while the transmitter now keeps up to 128
-  data words of a channel past the XOFF gate (doc/flow_control.rst,
-  Transmitter).
 - A doorbell message waits at the packer behind the rest of the burst being
   sent and up to 48 words the packer holds ahead of it, BurstMax/8 + 48
-  words in all, against the one BurstMax of the plan.
+  words in all (75 measured by top_msg_latency), against the one BurstMax
+  of the requirement.
+- One channel of 64-byte packets alone delivers 0.41 packets per cycle
+  against the 0.85 target (top_single_channel_64), while its ingress port
+  would take one per cycle.
+- About 50 cycles after nine lanes stick in each direction
+  (top_link_fail_axi, seeds 1, 2 and 3), a transmitter sends a channel 64 or
+  65 burst control word whose CRC24 does not match the data before it. The
+  tunnel's SLVERR handling and its recovery after the link returns pass in
+  the same runs.
 - The stamp, lane transmitter, parser, commit stage and reassembly exceed
   their latency budgets (doc/pipeline.rst). The D2D flow-control loop is
   about 170 cycles against the 150 used for the pool thresholds; the commit
