@@ -100,7 +100,7 @@ module azd_axi_master
     max_beats = 256;
     narrow_permille = 300;
     lock_permille = 50;
-    decerr_permille = 20;
+    decerr_permille = 40;
     id_range = Ids;
     max_active = 48;
     w_beat = 0;
@@ -244,7 +244,7 @@ module azd_axi_master
       t.prot  = 3'($urandom);
       t.qos   = 4'($urandom);
       if ($urandom_range(999) < decerr_permille)
-        t.addr[AZD_AXI_ADDR_W-1-:8] = AxiDecErrRegion;
+        t.addr[AZD_AXI_ADDR_W-1-:8] = $urandom_range(1) ? AxiDecErrRegion : AxiSlvErrRegion;
 
       // an incrementing burst stays inside its 4 KB page
       if (t.burst == AxiIncr) begin

@@ -166,7 +166,7 @@ module azd_axi_slave
     int lo;
     int hi;
     value = '0;
-    if (axi_memory_resp(t) == AxiDecErr) return value;
+    if (axi_memory_resp(t) inside {AxiDecErr, AxiSlvErr}) return value;
     axi_beat_lanes(t, n, base, lo, hi);
     for (int i = lo; i <= hi; i++) value[8*i+:8] = memory.exists(base + i) ? memory[base+i] : 8'h00;
     return value;
@@ -184,7 +184,7 @@ module azd_axi_slave
         fail($sformatf("write beat %0d strobes byte lane %0d outside lanes %0d to %0d", n, i, lo, hi));
         break;
       end
-      if (axi_memory_resp(t) != AxiDecErr) memory[base+i] = data[8*i+:8];
+      if (!(axi_memory_resp(t) inside {AxiDecErr, AxiSlvErr})) memory[base+i] = data[8*i+:8];
     end
   endfunction
 

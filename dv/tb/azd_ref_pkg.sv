@@ -14,8 +14,9 @@ package azd_ref_pkg;
   localparam bit [1:0] AxiDecErr = 2'd3;
   localparam int AxiBusBytes = AZD_AXI_DATA_W / 8;
 
-  // the completer's memory answers DECERR for addresses with these top bits
+  // the completer's memory answers DECERR or SLVERR for addresses with these top bits
   localparam bit [7:0] AxiDecErrRegion = 8'hDE;
+  localparam bit [7:0] AxiSlvErrRegion = 8'h5E;
 
   // one transaction on a requester port, with its outcome so far
   class azd_axi_txn;
@@ -108,6 +109,7 @@ package azd_ref_pkg;
   // what the completer's memory answers
   function automatic bit [1:0] axi_memory_resp(azd_axi_txn t);
     if (t.addr[AZD_AXI_ADDR_W-1-:8] == AxiDecErrRegion) return AxiDecErr;
+    if (t.addr[AZD_AXI_ADDR_W-1-:8] == AxiSlvErrRegion) return AxiSlvErr;
     if (t.lock) return AxiExOkay;
     return AxiOkay;
   endfunction
@@ -503,7 +505,7 @@ package azd_ref_pkg;
     // a response beat on s_axi, checked against the memory's answer or the SLVERR the events allow
     function bit axi_resp_ok(azd_axi_txn t, bit [1:0] resp, string where);
       if (resp == AxiSlvErr && t.slverr_allowed) begin
-        if (t.done_beats == 0) axi_slverr[t.dir]++;
+        if (t.done_beats == 0 && axi_memory_resp(t) != AxiSlvErr) axi_slverr[t.dir]++;
         return 1;
       end
       if (t.slverr_required) begin
