@@ -87,7 +87,7 @@ directions.
 | one channel of 64-byte packets alone, packets per cycle | 0.41 | 0.85 | `make test` (top_single_channel_64) |
 | tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle at `s_axi` | 0.973 | 0.90 | `make test` (top_axi_rate_write) |
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle at `s_axi` | 0.941 | 0.90 | `make test` (top_axi_rate_read) |
-| tunnel writes and reads beside full packet load on every channel (reported, not judged) | 0.025 each | none | `make test` (top_axi_rate_loaded) |
+| tunnel writes and reads beside full packet load on every channel (reported, not judged) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
 | doorbell wait under BurstMax load on all 64 packet channels, words from the message slot to its burst word | 75 | BurstMax / 8 + 48 = 80 | `make test` (top_msg_latency) |
 
 The completer alone, in the `axi_cpl` unit bench with a memory that is
@@ -137,13 +137,13 @@ fails, with its reason.
   words in all (75 measured by top_msg_latency), against the one BurstMax
   of the requirement.
 - One channel of 64-byte packets alone delivers 0.41 packets per cycle
-  against the 0.85 target (top_single_channel_64), while its ingress port
-  would take one per cycle.
-- About 50 cycles after nine lanes stick in each direction
-  (top_link_fail_axi, seeds 1, 2 and 3), a transmitter sends a channel 64 or
-  65 burst control word whose CRC24 does not match the data before it. The
-  tunnel's SLVERR handling and its recovery after the link returns pass in
-  the same runs.
+  against the 0.85 target (top_single_channel_64). Its queue stays full, so
+  the ingress port also takes 0.41 per cycle.
+- About 50 cycles after nine lanes stick in each direction, a transmitter
+  sends a channel 64 or 65 burst control word whose CRC24 does not match the
+  data before it (top_link_fail_axi_2, and seeds 3 to 5 run by hand; seed 1
+  passes). The tunnel's SLVERR handling and its recovery after the link
+  returns pass in the same runs.
 - The stamp, lane transmitter, parser, commit stage and reassembly exceed
   their latency budgets (doc/pipeline.rst). The D2D flow-control loop is
   about 170 cycles against the 150 used for the pool thresholds; the commit
