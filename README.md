@@ -137,8 +137,9 @@ fails, with its reason.
   words in all (75 measured by top_msg_latency), against the one BurstMax
   of the requirement.
 - One channel of 64-byte packets alone delivers 0.41 packets per cycle
-  against the 0.85 target (top_single_channel_64). Its queue stays full, so
-  the ingress port also takes 0.41 per cycle.
+  against the 0.85 target (top_single_channel_64). The source always offers
+  the next packet, and the ingress port takes them at the same 0.41 per
+  cycle.
 - About 50 cycles after nine lanes stick in each direction, a transmitter
   sends a channel 64 or 65 burst control word whose CRC24 does not match the
   data before it (top_link_fail_axi_2, and seeds 3 to 5 run by hand; seed 1
