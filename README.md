@@ -119,7 +119,10 @@ runs the full length outside CI and was not run for this figure.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
-scheduler at +390 ps. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
+scheduler at +390 ps. The completer `azd_axi_cpl`, with its 8192-word
+request buffer in 64 `fakeregfile_128x64` tiles, is 99,916 cells and meets
+timing at +564 ps (`make synth SYN_TOP=azd_axi_cpl`), its worst path running
+from port to port. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
 transmitter (8,592 cells) through the OpenROAD flow with every net routed, no
 route DRC violation, setup +853 ps and hold +23 ps at the slow corner and
 setup +1716 ps and hold +24 ps at the fast corner. The whole `azd_d2d_top`
@@ -131,6 +134,10 @@ route.
 Each line is a feature not yet built, a missed target or a test that
 fails, with its reason.
 
+- The completer raises WVALID of a write only after its address has been
+  accepted, so a memory on `m_axi` that waits for WVALID before AWREADY, as
+  AXI4 allows, deadlocks. It also needs read data interleaving depth 1 from
+  that memory, because a read response leaves as one link packet.
 - After a peer reset, response packets of the old epoch that were already
   complete in the completer's channel 65 queue (at most its 128 words) still
   reach the reset side. Its requester drops them by their tag, but they were
