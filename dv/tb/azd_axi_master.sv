@@ -210,17 +210,17 @@ module azd_axi_master
     longint unsigned last;
     bit clash;
     for (int attempt = 0; attempt < 20; attempt++) begin
-      size = $urandom_range(999) < narrow_permille ? $urandom_range(5) : 6;
+      size  = $urandom_range(999) < narrow_permille ? $urandom_range(5) : 6;
       bytes = longint'(1) << size;
-      pick = $urandom_range(9);
+      pick  = $urandom_range(9);
       burst = pick < 2 ? AxiFixed : pick < 4 ? AxiWrap : AxiIncr;
       case (burst)
         AxiFixed: beats = 1 + $urandom_range(15);
-        AxiWrap: beats = 2 << $urandom_range(3);
+        AxiWrap:  beats = 2 << $urandom_range(3);
         default: begin
-          pick  = $urandom_range(9);
-          beats = pick < 5 ? 1 + $urandom_range(15) : pick < 8 ? 1 + $urandom_range(63) : 1 +
-              $urandom_range(max_beats - 1);
+          pick = $urandom_range(9);
+          beats = pick < 5 ? 1 + $urandom_range(15) :
+              pick < 8 ? 1 + $urandom_range(63) : 1 + $urandom_range(max_beats - 1);
         end
       endcase
       if (beats > max_beats) beats = max_beats;
@@ -362,10 +362,10 @@ module azd_axi_master
       if (was_active) abandon_all();
       was_active = 0;
       awvalid <= 0;
-      wvalid <= 0;
+      wvalid  <= 0;
       arvalid <= 0;
-      bready <= 0;
-      rready <= 0;
+      bready  <= 0;
+      rready  <= 0;
       b_stalled = 0;
       r_stalled = 0;
     end else begin
@@ -401,9 +401,9 @@ module azd_axi_master
       if (!(wvalid && !wready)) begin
         if (w_queue.size() > 0 && $urandom_range(999) >= w_gap_permille) begin
           wvalid <= 1;
-          wdata <= w_queue[0].data[w_beat];
-          wstrb <= w_queue[0].strb[w_beat];
-          wlast <= w_beat == w_queue[0].beats - 1;
+          wdata  <= w_queue[0].data[w_beat];
+          wstrb  <= w_queue[0].strb[w_beat];
+          wlast  <= w_beat == w_queue[0].beats - 1;
         end else wvalid <= 0;
       end
 
@@ -413,7 +413,8 @@ module azd_axi_master
       b_stalled = bvalid && !bready;
       b_held = {bid, bresp};
       if (bvalid && bready) begin
-        if (b_wait[bid].size() == 0) fail($sformatf("BID %0d with no write of that ID outstanding", bid));
+        if (b_wait[bid].size() == 0)
+          fail($sformatf("BID %0d with no write of that ID outstanding", bid));
         else begin
           t = b_wait[bid].pop_front();
           refm.axi_write_response(t, bresp, cycle);
@@ -441,7 +442,8 @@ module azd_axi_master
       r_held = {rid, rdata, rresp, rlast};
       if (rvalid && rready) begin
         r_beats++;
-        if (r_wait[rid].size() == 0) fail($sformatf("RID %0d with no read of that ID outstanding", rid));
+        if (r_wait[rid].size() == 0)
+          fail($sformatf("RID %0d with no read of that ID outstanding", rid));
         else begin
           t = r_wait[rid][0];
           refm.axi_read_beat(t, rdata, rresp, rlast, cycle);

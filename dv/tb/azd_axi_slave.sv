@@ -136,10 +136,10 @@ module azd_axi_slave
     tb_error($sformatf("%s cycle %0d: %s", NAME, cycle, what));
   endfunction
 
-  function automatic azd_axi_txn observed(bit write, bit [AZD_AXI_ID_W-1:0] id,
-                                          bit [AZD_AXI_ADDR_W-1:0] addr, bit [AZD_AXI_LEN_W-1:0] len,
-                                          bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
-                                          bit [2:0] prot, bit [3:0] qos);
+  function automatic azd_axi_txn observed(
+      bit write, bit [AZD_AXI_ID_W-1:0] id, bit [AZD_AXI_ADDR_W-1:0] addr,
+      bit [AZD_AXI_LEN_W-1:0] len, bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
+      bit [2:0] prot, bit [3:0] qos);
     azd_axi_txn t;
     t = new();
     t.dir = DIR;
@@ -181,7 +181,8 @@ module azd_axi_slave
     for (int i = 0; i < AZD_AXI_STRB_W; i++)
     if (strb[i]) begin
       if (i < lo || i > hi) begin
-        fail($sformatf("write beat %0d strobes byte lane %0d outside lanes %0d to %0d", n, i, lo, hi));
+        fail($sformatf("write beat %0d strobes byte lane %0d outside lanes %0d to %0d", n, i, lo, hi
+             ));
         break;
       end
       if (!(axi_memory_resp(t) inside {AxiDecErr, AxiSlvErr})) memory[base+i] = data[8*i+:8];
@@ -225,15 +226,15 @@ module azd_axi_slave
       r_pending.delete();
       r_pairs.delete();
       reading = 0;
-      w_beat = 0;
-      r_beat = 0;
-      bvalid <= 0;
-      rvalid <= 0;
+      w_beat  = 0;
+      r_beat  = 0;
+      bvalid  <= 0;
+      rvalid  <= 0;
       awready <= 0;
-      wready <= 0;
+      wready  <= 0;
       arready <= 0;
       aw_stalled = 0;
-      w_stalled = 0;
+      w_stalled  = 0;
       ar_stalled = 0;
     end else begin
 
@@ -253,7 +254,8 @@ module azd_axi_slave
 
       // write address
       if (awvalid && awready) begin
-        request.seen = observed(1, awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
+        request.seen =
+            observed(1, awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
         writes_open.push_back(request);
         to_check.push_back('{request.seen, -1, '0, '0, 0});
         aw_count++;
@@ -290,7 +292,8 @@ module azd_axi_slave
 
       // read address
       if (arvalid && arready) begin
-        request.seen = observed(0, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
+        request.seen =
+            observed(0, arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos);
         r_pending.push_back(request.seen);
         to_check.push_back('{request.seen, -1, '0, '0, 0});
         r_pairs.push_back(request);
@@ -302,7 +305,7 @@ module azd_axi_slave
         r_beats++;
         if (r_beat == read_now.seen.beats) begin
           reading = 0;
-          r_beat = 0;
+          r_beat  = 0;
           reads++;
         end
       end
@@ -313,7 +316,7 @@ module azd_axi_slave
           r_pending.delete(index);
           r_pairs.delete(index);
           reading = 1;
-          r_beat = 0;
+          r_beat  = 0;
         end
         if (reading && r_beat < read_now.seen.beats && $urandom_range(999) < rvalid_permille) begin
           rvalid <= 1;
@@ -328,8 +331,10 @@ module azd_axi_slave
       if (bvalid && bready) b_count++;
       if (rvalid && rready && rlast) rlast_count++;
       if (aw_count + ar_count - b_count - rlast_count > AZD_AXI_MAX_OUTSTANDING)
-        fail($sformatf("%0d requests outstanding at the completer", aw_count + ar_count - b_count -
-                       rlast_count));
+        fail(
+            $sformatf(
+            "%0d requests outstanding at the completer", aw_count + ar_count - b_count - rlast_count
+            ));
       awready <= $urandom_range(999) < ready_permille;
       wready  <= $urandom_range(999) < ready_permille;
       arready <= $urandom_range(999) < ready_permille;
@@ -346,7 +351,8 @@ module azd_axi_slave
         if (entry.seen.write) w_matched.push_back(sent);
       end else begin
         sent = w_matched[0];
-        if (sent != null) refm.cpl_write_beat(sent, entry.beat, entry.data, entry.strb, entry.last, cycle);
+        if (sent != null)
+          refm.cpl_write_beat(sent, entry.beat, entry.data, entry.strb, entry.last, cycle);
         else if (entry.last != (entry.beat == entry.seen.beats - 1))
           fail($sformatf("WLAST %0d on beat %0d of %0d", entry.last, entry.beat, entry.seen.beats));
         if (entry.beat == entry.seen.beats - 1) void'(w_matched.pop_front());

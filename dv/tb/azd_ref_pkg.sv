@@ -61,7 +61,7 @@ package azd_ref_pkg;
     longint unsigned total;
     longint unsigned boundary;
     longint unsigned address;
-    bytes = longint'(1) << t.size;
+    bytes   = longint'(1) << t.size;
     aligned = (longint'(t.addr) / bytes) * bytes;
     if (n == 0 || t.burst == AxiFixed) address = t.addr;
     else begin
@@ -73,8 +73,8 @@ package azd_ref_pkg;
       end
     end
     base = (address / AxiBusBytes) * AxiBusBytes;
-    lo = int'(address - base);
-    hi = int'(((address / bytes) * bytes) - base + bytes - 1);
+    lo   = int'(address - base);
+    hi   = int'(((address / bytes) * bytes) - base + bytes - 1);
   endfunction
 
   // first byte and one past the last byte a transaction can touch
@@ -459,7 +459,8 @@ package azd_ref_pkg;
     // are answered with SLVERR without being sent
     function void axi_event_effect(int dir);
       axi_event_effective[dir] = 1;
-      foreach (axi_active[dir][i]) if (axi_active[dir][i].slverr_allowed) axi_active[dir][i].slverr_required = 1;
+      foreach (axi_active[dir][i])
+      if (axi_active[dir][i].slverr_allowed) axi_active[dir][i].slverr_required = 1;
     endfunction
 
     function void axi_event_end(int dir);
@@ -471,7 +472,7 @@ package azd_ref_pkg;
     function void axi_requester_reset(int dir);
       foreach (axi_active[dir][i]) begin
         axi_active[dir][i].abandoned = 1;
-        axi_active[dir][i].lossable = 1;
+        axi_active[dir][i].lossable  = 1;
         if (axi_active[dir][i].write) axi_mark_unknown(axi_active[dir][i]);
         axi_abandoned[dir]++;
       end
@@ -509,13 +510,30 @@ package azd_ref_pkg;
         return 1;
       end
       if (t.slverr_required) begin
-        fail($sformatf("dir %0d %s: %s %0d after the event took effect, expected SLVERR", t.dir,
-                       axi_describe(t), where, resp));
+        fail($sformatf(
+             "dir %0d %s: %s %0d after the event took effect, expected SLVERR",
+             t.dir,
+             axi_describe(
+                 t
+             ),
+             where,
+             resp
+             ));
         return 0;
       end
       if (resp != axi_memory_resp(t)) begin
-        fail($sformatf("dir %0d %s: %s %0d, expected %0d", t.dir, axi_describe(t), where, resp,
-                       axi_memory_resp(t)));
+        fail($sformatf(
+             "dir %0d %s: %s %0d, expected %0d",
+             t.dir,
+             axi_describe(
+                 t
+             ),
+             where,
+             resp,
+             axi_memory_resp(
+                 t
+             )
+             ));
         return 0;
       end
       return 1;
@@ -527,8 +545,15 @@ package azd_ref_pkg;
       int hi;
       cycle = now;
       if (t.w_sent != t.beats)
-        fail($sformatf("dir %0d %s: write response after %0d of %0d data beats", t.dir,
-                       axi_describe(t), t.w_sent, t.beats));
+        fail($sformatf(
+             "dir %0d %s: write response after %0d of %0d data beats",
+             t.dir,
+             axi_describe(
+                 t
+             ),
+             t.w_sent,
+             t.beats
+             ));
       if (axi_resp_ok(t, resp, "BRESP") && (resp == AxiOkay || resp == AxiExOkay)) begin
         if (resp == AxiExOkay) axi_exokay[t.dir]++;
         for (int n = 0; n < t.beats; n++) begin
@@ -536,7 +561,8 @@ package azd_ref_pkg;
           for (int i = lo; i <= hi; i++)
           if (t.strb[n][i]) begin
             far_memory[t.dir][base+i] = t.data[n][8*i+:8];
-            if (!t.lossable && far_unknown[t.dir].exists(base + i)) far_unknown[t.dir].delete(base + i);
+            if (!t.lossable && far_unknown[t.dir].exists(base + i))
+              far_unknown[t.dir].delete(base + i);
           end
         end
       end
@@ -547,27 +573,45 @@ package azd_ref_pkg;
     endfunction
 
     // one read beat; the bytes of the beat's lanes must equal the memory unless their outcome is unknown
-    function void axi_read_beat(azd_axi_txn t, bit [AZD_AXI_DATA_W-1:0] data, bit [1:0] resp, bit last,
-                                longint unsigned now);
+    function void axi_read_beat(azd_axi_txn t, bit [AZD_AXI_DATA_W-1:0] data, bit [1:0] resp,
+                                bit last, longint unsigned now);
       longint unsigned base;
       int lo;
       int hi;
       bit [7:0] expected;
       cycle = now;
       if (last != (t.done_beats == t.beats - 1))
-        fail($sformatf("dir %0d %s: RLAST %0d on beat %0d", t.dir, axi_describe(t), last, t.done_beats));
+        fail($sformatf(
+             "dir %0d %s: RLAST %0d on beat %0d", t.dir, axi_describe(t), last, t.done_beats));
       if (axi_resp_ok(t, resp, "RRESP")) begin
         axi_beat_lanes(t, t.done_beats, base, lo, hi);
         if (resp == AxiSlvErr) begin
-          if (data != '0) fail($sformatf("dir %0d %s: SLVERR beat %0d with nonzero RDATA", t.dir,
-                                         axi_describe(t), t.done_beats));
+          if (data != '0)
+            fail($sformatf(
+                 "dir %0d %s: SLVERR beat %0d with nonzero RDATA",
+                 t.dir,
+                 axi_describe(
+                     t
+                 ),
+                 t.done_beats
+                 ));
         end else if (resp == AxiOkay || resp == AxiExOkay) begin
           for (int i = lo; i <= hi; i++) begin
             if (far_unknown[t.dir].exists(base + i)) continue;
             expected = far_memory[t.dir].exists(base + i) ? far_memory[t.dir][base+i] : 8'h00;
             if (data[8*i+:8] != expected) begin
-              fail($sformatf("dir %0d %s: beat %0d byte %0d (address %h) is %h, expected %h", t.dir,
-                             axi_describe(t), t.done_beats, i, base + i, data[8*i+:8], expected));
+              fail($sformatf(
+                   "dir %0d %s: beat %0d byte %0d (address %h) is %h, expected %h",
+                   t.dir,
+                   axi_describe(
+                       t
+                   ),
+                   t.done_beats,
+                   i,
+                   base + i,
+                   data[8*i+:8],
+                   expected
+                   ));
               break;
             end
           end
@@ -608,21 +652,35 @@ package azd_ref_pkg;
           break;
         end
       if (index < 0) begin
-        fail($sformatf("dir %0d completer issued %s, which no requester sent or which was already issued",
-                       dir, axi_describe(seen)));
+        fail($sformatf(
+             "dir %0d completer issued %s, which no requester sent or which was already issued",
+             dir,
+             axi_describe(
+                 seen
+             )
+             ));
         return null;
       end
       for (int i = 0; i < index; i++) begin
         t = seen.write ? cpl_writes[dir].pop_front() : cpl_reads[dir].pop_front();
         if (!t.lossable)
-          fail($sformatf("dir %0d completer issued %s before %s, which was accepted first", dir,
-                         axi_describe(seen), axi_describe(t)));
+          fail($sformatf(
+               "dir %0d completer issued %s before %s, which was accepted first",
+               dir,
+               axi_describe(
+                   seen
+               ),
+               axi_describe(
+                   t
+               )
+               ));
         cpl_skipped[dir]++;
       end
       t = seen.write ? cpl_writes[dir].pop_front() : cpl_reads[dir].pop_front();
       if (t.never_sent)
-        fail($sformatf("dir %0d completer issued %s, accepted while the link had failed", dir,
-                       axi_describe(t)));
+        fail($sformatf(
+             "dir %0d completer issued %s, accepted while the link had failed", dir, axi_describe(t)
+             ));
       cpl_seen[dir]++;
       t.cpl_issued = 1;
       return t;
@@ -633,17 +691,35 @@ package azd_ref_pkg;
                                  bit [AZD_AXI_STRB_W-1:0] strb, bit last, longint unsigned now);
       cycle = now;
       if (last != (beat == t.beats - 1))
-        fail($sformatf("dir %0d completer %s: WLAST %0d on beat %0d", t.dir, axi_describe(t), last, beat));
+        fail($sformatf(
+             "dir %0d completer %s: WLAST %0d on beat %0d", t.dir, axi_describe(t), last, beat));
       if (beat >= t.beats) return;
       if (t.lossable && strb == '0) return;
       if (strb != t.strb[beat])
-        fail($sformatf("dir %0d completer %s: beat %0d WSTRB %h, sent %h", t.dir, axi_describe(t), beat,
-                       strb, t.strb[beat]));
+        fail($sformatf(
+             "dir %0d completer %s: beat %0d WSTRB %h, sent %h",
+             t.dir,
+             axi_describe(
+                 t
+             ),
+             beat,
+             strb,
+             t.strb[beat]
+             ));
       else
         for (int i = 0; i < AZD_AXI_STRB_W; i++)
         if (strb[i] && data[8*i+:8] != t.data[beat][8*i+:8]) begin
-          fail($sformatf("dir %0d completer %s: beat %0d byte %0d is %h, sent %h", t.dir,
-                         axi_describe(t), beat, i, data[8*i+:8], t.data[beat][8*i+:8]));
+          fail($sformatf(
+               "dir %0d completer %s: beat %0d byte %0d is %h, sent %h",
+               t.dir,
+               axi_describe(
+                   t
+               ),
+               beat,
+               i,
+               data[8*i+:8],
+               t.data[beat][8*i+:8]
+               ));
           break;
         end
     endfunction
@@ -657,17 +733,30 @@ package azd_ref_pkg;
       int reported;
       reported = 0;
       foreach (memory[address])
-      if (!far_unknown[dir].exists(address) && reported < 4 &&
-          (!far_memory[dir].exists(address) || far_memory[dir][address] != memory[address])) begin
-        fail($sformatf("dir %0d completer memory at %h holds %h, expected %h", dir, address,
-                       memory[address], far_memory[dir].exists(address) ? far_memory[dir][address] : 8'h00
-                       ));
+      if (!far_unknown[dir].exists(
+              address
+          ) && reported < 4 && (!far_memory[dir].exists(
+              address
+          ) || far_memory[dir][address] != memory[address])) begin
+        fail($sformatf(
+             "dir %0d completer memory at %h holds %h, expected %h",
+             dir,
+             address,
+             memory[address],
+             far_memory[dir].exists(
+                 address
+             ) ? far_memory[dir][address] : 8'h00
+             ));
         reported++;
       end
       foreach (far_memory[dir][address])
       if (!far_unknown[dir].exists(address) && !memory.exists(address) && reported < 4) begin
-        fail($sformatf("dir %0d completer memory at %h never written, expected %h", dir, address,
-                       far_memory[dir][address]));
+        fail($sformatf(
+             "dir %0d completer memory at %h never written, expected %h",
+             dir,
+             address,
+             far_memory[dir][address]
+             ));
         reported++;
       end
     endfunction
@@ -675,20 +764,32 @@ package azd_ref_pkg;
     function void axi_final_check();
       for (int d = 0; d < Directions; d++) begin
         foreach (axi_active[d][i])
-        fail($sformatf("dir %0d %s accepted at cycle %0d never completed (%0d response beats)", d,
-                       axi_describe(axi_active[d][i]), axi_active[d][i].accepted_cycle,
-                       axi_active[d][i].done_beats));
+        fail($sformatf(
+             "dir %0d %s accepted at cycle %0d never completed (%0d response beats)",
+             d,
+             axi_describe(
+                 axi_active[d][i]
+             ),
+             axi_active[d][i].accepted_cycle,
+             axi_active[d][i].done_beats
+             ));
         foreach (cpl_writes[d][i])
         if (!cpl_writes[d][i].lossable)
-          fail($sformatf("dir %0d %s never issued at the completer", d, axi_describe(cpl_writes[d][i])));
+          fail($sformatf(
+               "dir %0d %s never issued at the completer", d, axi_describe(cpl_writes[d][i])));
         foreach (cpl_reads[d][i])
         if (!cpl_reads[d][i].lossable)
-          fail($sformatf("dir %0d %s never issued at the completer", d, axi_describe(cpl_reads[d][i])));
+          fail($sformatf(
+               "dir %0d %s never issued at the completer", d, axi_describe(cpl_reads[d][i])));
         foreach (db_expected[d][i])
         if (db_expected[d][i].lossable) db_lost[d]++;
         else
-          fail($sformatf("dir %0d doorbell %h accepted at cycle %0d never delivered", d,
-                         db_expected[d][i].data, db_expected[d][i].cycle));
+          fail($sformatf(
+               "dir %0d doorbell %h accepted at cycle %0d never delivered",
+               d,
+               db_expected[d][i].data,
+               db_expected[d][i].cycle
+               ));
         db_expected[d].delete();
       end
     endfunction
@@ -730,8 +831,13 @@ package azd_ref_pkg;
         return;
       end
       if (db_expected[dir][0].data != data) begin
-        fail($sformatf("dir %0d doorbell %h delivered, expected %h accepted at cycle %0d", dir, data,
-                       db_expected[dir][0].data, db_expected[dir][0].cycle));
+        fail($sformatf(
+             "dir %0d doorbell %h delivered, expected %h accepted at cycle %0d",
+             dir,
+             data,
+             db_expected[dir][0].data,
+             db_expected[dir][0].cycle
+             ));
         return;
       end
       void'(db_expected[dir].pop_front());
