@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 RTL_INC := -Irtl/include
 BUILDS := d2d
 
-.PHONY: all ci lint elab test mutants model clean
+.PHONY: all ci lint elab test mutants model clean soak
 
 all: lint elab test
 
@@ -38,6 +38,15 @@ test:
 
 model:
 	@$(MAKE) -C model
+
+# the requirement's 500,000-cycle soak at 1e-6 with the full error model, outside CI
+SOAK_CYCLES ?= 500000
+soak:
+	@python3 -c "import sys; sys.path.insert(0, 'scripts'); import run_tests as r; \
+	  ok, log = r.compile_bench('top', r.ROOT / 'dv' / 'tb', $(JOBS)); sys.exit(0 if ok else 1)"
+	@$(BUILD)/test/top/Vtb +test=top_soak +seed=1 +soak=$(SOAK_CYCLES) +timeout=5000000 \
+	  +make_target=soak | tee $(BUILD)/test/top/soak.log | grep -E "FIGURE|TEST|scoreboard"
+	@grep -q "TEST PASSED" $(BUILD)/test/top/soak.log
 
 clean:
 	rm -rf $(BUILD)

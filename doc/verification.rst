@@ -20,7 +20,10 @@ models:
 
 * a lane PHY model per direction with settable skew per lane, random and
   burst bit errors, errors aimed at a chosen word and bit, stuck lanes, loss
-  of lock, and skip insertion and deletion;
+  of lock, bit and block slips, skip insertion and deletion at any metaframe
+  position, and edits of the descrambled stream (whole rows dropped or
+  repeated, framing bits 00 and 11, unknown control forms, a flipped
+  inversion bit, damaged scrambler-state words and diagnostic CRC32 errors);
 * AXI4-Stream source and sink models per port, with random TVALID and TREADY
   gaps, random ``chan_ready`` patterns and stalled channels;
 * AXI4 master and slave models with random IDs, lengths, sizes and delays,
@@ -150,8 +153,8 @@ top_error_soak           1e-6 random bit errors per lane for     no corruption, 
 top_lane_stuck           a lane sticks mid-traffic               traffic resumes in the 8-lane map
                                                                  within eight metaframes, no AXI
                                                                  loss
-top_lane_stuck_replay    a lane sticks in the middle of a        as top_lane_stuck
-                         replay
+top_lane_stuck_replay    a lane sticks while the replay of an    the 8-lane map, DEGRADE 1, no loss
+                         error burst runs
 top_field_errors         errors aimed at CRC24 fields and        invariants
                          sequence fields
 top_lost_reset_cal       errors on control words with the        states held and recovered, no
@@ -166,8 +169,10 @@ top_reverse_stuck_stall  a reverse lane sticks while a sink is   no overflow
                          stalled
 top_threshold_errors     a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
                          threshold while error bursts hit
-top_eight_failures       eight consecutive failed attempts with  retrain, no SLVERR, nothing lost
-                         AXI in flight
+top_eight_failures       every payload word of one direction     RETRAIN 1 and at least eight
+                         damaged until eight attempts force a    replays, the 8-lane map after the
+                         retrain, then a lane sticks during the  retrain, nothing lost
+                         retrain
 top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged
                          and data
 top_c2c_sink_stall       C2C with a stalled sink                 no overflow
@@ -183,7 +188,66 @@ top_c2c_channel_repeat   C2C error on a burst word followed by   the packet is d
 top_peer_reset_axi       a side is reset with requests issued    SLVERR as predicted, no stale
                          and not yet issued at the far           response
                          completer
+top_block_slip           one lane drops 1 to 66 bits, then a     block or metaframe lock lost and
+                         lane of the other direction repeats a   regained, DEGRADE 1 on the
+                         whole block                             receiver, no retrain, no loss
+top_skip_retimer         skip words inserted at every metaframe  no error counter counts, no
+                         position and deleted, one lane losing   replay, SKIP_DROP counts
+                         a skip as another gains one in the
+                         same metaframe, both directions
+top_framing_errors       phases of framing bits 00 and 11,       FRAMING, UNKNOWN and CRC24 each
+                         reserved EOP_Format with a good CRC24,  equal to the blocks injected, a
+                         and the inversion bit flipped on data   replay per phase, CRC32 as
+                         and control words                       predicted
+top_scrambler_bad        two damaged scrambler-state words then  no flag after two, SCRAM_BAD 1,
+                         a good one, then three in a row         DEGRADE 1 and a healthy lane
+                                                                 after three
+top_crc32_errors         diagnostic CRC32 errors on one lane     CRC32 equal to the words injected,
+                         per metaframe, then on every lane of a  health and map unchanged, no
+                         row                                     replay
+top_phy_lock_drop        ``phy_rx_lock`` low for 64 to 1064      PHY_LOCK_LOSS 1, DEGRADE 1, the
+                         cycles on one lane, each direction      lane relocks, no loss
+top_second_lane_fail     a lane of the 8-lane map sticks after   RETRAIN 1 into another 8-lane map,
+                         a degrade, then only seven lanes stay   then LINK_FAIL, then link up and
+                         healthy, then all are repaired          no loss
+top_widen_after_repair   a stuck lane repaired, then             no widening before the request,
+                         CTRL.RETRAIN written                    16 lanes both ways after it,
+                                                                 no loss
+top_retrain_skew32       skew of exactly 32 blocks on one lane   link up on 16 lanes after each
+                         per direction, two requested retrains,  retrain, no loss
+                         the skew moved to another lane during
+                         the second
+top_row_slip             a whole row dropped or repeated on      at least one replay, no lane error
+                         every lane without a bit error, the     counted, no loss or duplicate
+                         metaframe made whole by a later row
+top_stalled_sink_replay  one sink channel stalled for the whole  the other 31 channels of its slice
+                         test, error bursts both ways, every     at 80% or more of the per-channel
+                         other channel loaded                    rate of the other slice,
+                                                                 POOL_GUARD zero, no overflow
+top_fault_mix            every fault above at random times and   invariants, counters of the
+                         lanes under random traffic, 8 seeds     injected kinds count, seeds,
+                                                                 fault counts and bytes printed
+top_soak                 ``make soak``: 500,000 cycles at 1e-6   no corruption, loss or
+                         per bit per lane with error bursts and  duplication, goodput at least 80%
+                         retimers adding and dropping skips      of the error-free window
 =======================  ======================================  ==================================
+
+Every fault test reads the counter and INT_STATUS bit of each receive error
+and link event it injects over APB and compares them with what it injected.
+The count must be exact where one injection gives one event in one cycle,
+and at least one where the fault can cascade. Each test ends by checking
+that a write clears every counter and that INT_STATUS clears by W1C. Counters
+19 to 21 are compared with the packet ends seen at the stream ports, which
+are in turn compared with the packet counts of the reference model.
+Saturation at all ones cannot be reached from the ports in simulation and is
+left to the ``regs`` unit bench.
+
+The PHY model edits the retimed stream of each lane by metaframe position. It
+follows each lane's scrambler state, so it can drop, repeat or change a
+descrambled word and send the result scrambled with the keystream of the slot
+it lands in, and it recomputes the diagnostic CRC32 of an edited metaframe
+when the edit is not meant to be a bit error. The self-test
+``selftest_phy_edits`` checks each edit against the receive lane monitor.
 
 Cover points
 ------------
@@ -216,7 +280,10 @@ Figure                                      Target        Run
 uniform 64 to 1518 bytes, all channels      92%           top_rate_uniform
 64-byte packets, all channels               85%           top_rate_64
 64-byte packets, one slice                  reported      top_rate_one_slice
-goodput at 1e-6 errors per bit per lane     80%           top_error_soak
+goodput at 1e-6 errors per bit per lane     80%           top_error_soak,
+                                                          top_soak
+other channels of a slice with a stalled    80%           top_stalled_sink_replay
+sink, against the other slice
 stuck lane to traffic resumed               8 metaframes  top_lane_stuck
 line and branch coverage                    90%           coverage
 ==========================================  ============  ===================

@@ -54,6 +54,38 @@ module azd_phy_model
   bit lock_down[LANES];
   longint unsigned flips[LANES];
 
+  // block edits on the retimed stream, placed by metaframe position
+  localparam int EditSkipInsert = 0;
+  localparam int EditSkipDelete = 1;
+  localparam int EditFraming = 2;
+  localparam int EditUnknown = 3;
+  localparam int EditInversion = 4;
+  localparam int EditScrambler = 5;
+  localparam int EditCrc32 = 6;
+  localparam int EditDrop = 7;
+  localparam int EditRepeat = 8;
+  localparam int EditKinds = 9;
+
+  typedef struct {
+    int  kind;
+    int  position;
+    int  value;
+    bit  fix_crc32;
+    bit  armed;
+  } edit_t;
+
+  bit track;
+  bit damage[LANES];
+  edit_t edits[LANES][$];
+  int edits_applied[EditKinds];
+  int rt_position[LANES];
+  longint unsigned rt_metaframes[LANES];
+  bit [57:0] rt_in_state[LANES];
+  bit [57:0] rt_out_state[LANES];
+  bit rt_state_known[LANES];
+  bit [31:0] rt_crc32[LANES];
+  bit rt_dirty[LANES];
+
   initial begin
     for (int l = 0; l < LANES; l++) begin
       delay_buf[l] = '0;
@@ -85,6 +117,18 @@ module azd_phy_model
     end
     rt_insert_permille = 0;
     rt_delete_permille = 0;
+    track = 0;
+    for (int k = 0; k < EditKinds; k++) edits_applied[k] = 0;
+    for (int l = 0; l < LANES; l++) begin
+      rt_position[l] = -1;
+      rt_metaframes[l] = 0;
+      rt_in_state[l] = '0;
+      rt_out_state[l] = '0;
+      rt_state_known[l] = 0;
+      rt_crc32[l] = '0;
+      rt_dirty[l] = 0;
+      damage[l] = 0;
+    end
     rx_data = '0;
     rx_lock = '1;
   end
@@ -116,6 +160,15 @@ module azd_phy_model
       if (delay_count[lane] > BufW - 256)
         $fatal(1, "TEST FAILED: %s lane %0d delay line overflow", NAME, lane);
     end
+  endfunction
+
+  // the next bits to leave the lane are sent twice
+  function automatic void repeat_bits(int lane, int bits);
+    for (int i = 0; i < bits; i++)
+      delay_buf[lane][delay_count[lane]+bits-1-i] = delay_buf[lane][delay_count[lane]-1-i];
+    delay_count[lane] += bits;
+    if (delay_count[lane] > BufW - 256)
+      $fatal(1, "TEST FAILED: %s lane %0d delay line overflow", NAME, lane);
   endfunction
 
   function automatic void slip_blocks(int lane, int blocks);
@@ -168,6 +221,44 @@ module azd_phy_model
     target_skip[lane] = skip;
     target_bit[lane] = position;
     target_left[lane] = 1;
+  endfunction
+
+  // an edit waits for the next sync word of its lane, then applies once at its position or, for the
+  // kinds that look for a suitable block, at the first one from that position on
+  function automatic void add_edit(int lane, int kind, int position, int value, bit fix_crc32);
+    edit_t edit;
+    edit.kind = kind;
+    edit.position = position;
+    edit.value = value;
+    edit.fix_crc32 = fix_crc32;
+    edit.armed = 0;
+    edits[lane].push_back(edit);
+  endfunction
+
+  // a whole row lost, and the metaframe made whole again by repeating a later row
+  function automatic void row_drop(int position, int gap);
+    for (int l = 0; l < LANES; l++) begin
+      add_edit(l, EditDrop, position, 0, 1);
+      add_edit(l, EditRepeat, position + gap, 0, 1);
+    end
+  endfunction
+
+  // a whole row repeated, and a later row dropped to keep the metaframe length
+  function automatic void row_repeat(int position, int gap);
+    for (int l = 0; l < LANES; l++) begin
+      add_edit(l, EditRepeat, position, 0, 1);
+      add_edit(l, EditDrop, position + gap, 0, 1);
+    end
+  endfunction
+
+  function automatic int edits_pending();
+    int total = 0;
+    for (int l = 0; l < LANES; l++) total += edits[l].size();
+    return total;
+  endfunction
+
+  function automatic void clear_edits();
+    for (int l = 0; l < LANES; l++) edits[l].delete();
   endfunction
 
   function automatic longint unsigned total_flips();
@@ -254,7 +345,8 @@ module azd_phy_model
         end
       end
 
-      push_delay(lane, block, 67);
+      if (track) edit_block(lane, block);
+      else push_delay(lane, block, 67);
       if (skip && pick >= rt_delete_permille && pick < rt_delete_permille + rt_insert_permille &&
           rt_net[lane] < RetimerNetMax) begin
         push_delay(lane, block, 67);
@@ -262,6 +354,151 @@ module azd_phy_model
         rt_inserted[lane]++;
       end
     end
+  endfunction
+
+  // a block leaves the retimer: position, scrambler and CRC32 are followed so that edits can change
+  // the descrambled stream and send it scrambled again with the keystream of the slot it lands in
+  function automatic void emit_block(int lane, bit [66:0] block, bit [63:0] plain, bit scrambled);
+    bit [63:0] raw;
+    bit framing;
+    framing = block[65:64] == AZD_FRM_CTRL && !scrambled;
+    if (scrambled) begin
+      raw = scramble_word(plain, rt_out_state[lane]);
+      block[63:0] = block[66] ? ~raw : raw;
+    end
+    if (!(framing && (plain == AZD_SKIP_WORD || plain == AZD_SYNC_WORD)))
+      rt_crc32[lane] = crc32_word(rt_crc32[lane], plain);
+    push_delay(lane, block, 67);
+  endfunction
+
+  function automatic void edit_block(int lane, bit [66:0] block);
+    bit [63:0] raw;
+    bit [63:0] plain;
+    bit [63:0] changed;
+    bit scrambled;
+    bit framing;
+    bit diag;
+    bit data;
+    bit match;
+    int found;
+    int bit_index;
+    edit_t edit;
+
+    // arriving block: position and descrambled payload
+    raw = block[66] ? ~block[63:0] : block[63:0];
+    framing = block[65:64] == AZD_FRM_CTRL && (raw == AZD_SYNC_WORD || raw == AZD_SKIP_WORD ||
+                                                raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM);
+    if (block[65:64] == AZD_FRM_CTRL && raw == AZD_SYNC_WORD) begin
+      rt_position[lane] = 0;
+      rt_metaframes[lane]++;
+      rt_dirty[lane] = 0;
+      rt_crc32[lane] = crc32_word(AZD_CRC32_INIT, AZD_SYNC_WORD);
+      foreach (edits[lane][i]) edits[lane][i].armed = 1;
+    end else if (rt_position[lane] >= 0) rt_position[lane]++;
+    if (block[65:64] == AZD_FRM_CTRL && raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM &&
+        raw != AZD_SKIP_WORD) begin
+      rt_in_state[lane] = raw[57:0];
+      rt_out_state[lane] = raw[57:0];
+      rt_state_known[lane] = 1;
+    end
+    scrambled = !framing && (block[65:64] == AZD_FRM_DATA || block[65:64] == AZD_FRM_CTRL);
+    plain = raw;
+    if (scrambled) plain = scramble_word(raw, rt_in_state[lane]);
+    diag = scrambled && block[65:64] == AZD_FRM_CTRL &&
+        plain[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_DIAG;
+    data = scrambled && block[65:64] == AZD_FRM_DATA;
+    if (!rt_state_known[lane] || rt_position[lane] < 0) begin
+      push_delay(lane, block, 67);
+      return;
+    end
+
+    // first armed edit that this block satisfies
+    found = -1;
+    foreach (edits[lane][i]) begin
+      if (found >= 0) break;
+      edit = edits[lane][i];
+      if (!edit.armed) continue;
+      case (edit.kind)
+        EditSkipInsert, EditDrop, EditRepeat: match = rt_position[lane] == edit.position;
+        EditSkipDelete: match = framing && raw == AZD_SKIP_WORD && rt_position[lane] >= edit.position;
+        EditFraming: match = data && rt_position[lane] >= edit.position;
+        EditUnknown:
+        match = scrambled && !diag && block[65:64] == AZD_FRM_CTRL && plain[63] &&
+            plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO] != AZD_CW_LINK && rt_position[lane] >= edit.position;
+        EditInversion:
+        match = scrambled && !diag && block[65:64] == 2'(edit.value) &&
+            rt_position[lane] >= edit.position;
+        EditScrambler: match = framing && raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM;
+        EditCrc32: match = diag;
+        default: match = 0;
+      endcase
+      if (match) found = i;
+    end
+    if (found >= 0) begin
+      edit = edits[lane][found];
+      edits[lane].delete(found);
+      edits_applied[edit.kind]++;
+      if (edit.fix_crc32 && edit.kind != EditSkipInsert && edit.kind != EditSkipDelete)
+        rt_dirty[lane] = 1;
+    end else edit.kind = -1;
+
+    // diagnostic word closes the CRC32 of what was actually sent
+    if (diag) begin
+      if (rt_dirty[lane]) plain[31:0] = crc32_word(rt_crc32[lane], {plain[63:32], 32'd0});
+      if (edit.kind == EditCrc32) plain[edit.value%32] ^= 1'b1;
+      rt_crc32[lane] = crc32_word(rt_crc32[lane], {plain[63:32], 32'd0});
+      raw = scramble_word(plain, rt_out_state[lane]);
+      block[63:0] = block[66] ? ~raw : raw;
+      push_delay(lane, block, 67);
+      if (edit.kind == EditSkipInsert) begin
+        push_delay(lane, {1'b0, AZD_FRM_CTRL, AZD_SKIP_WORD}, 67);
+        rt_inserted[lane]++;
+      end
+      return;
+    end
+
+    case (edit.kind)
+      EditSkipInsert: begin
+        emit_block(lane, block, plain, scrambled);
+        push_delay(lane, {1'b0, AZD_FRM_CTRL, AZD_SKIP_WORD}, 67);
+        rt_inserted[lane]++;
+      end
+      EditSkipDelete: rt_deleted[lane]++;
+      EditFraming: begin
+        block[65:64] = edit.value[0] ? 2'b11 : 2'b00;
+        emit_block(lane, block, plain, scrambled);
+      end
+      EditUnknown: begin
+        // reserved EOP_Format with its CRC24 repaired, so only the form is wrong
+        changed = plain;
+        changed[AZD_CW_EOPF_HI:AZD_CW_EOPF_LO] = 4'b0010 | 4'(edit.value % 6);
+        changed[23:0] ^= crc24_word(24'd0, {changed[63:24] ^ plain[63:24], 24'd0});
+        emit_block(lane, block, changed, scrambled);
+      end
+      EditInversion: begin
+        block[66] ^= 1'b1;
+        emit_block(lane, block, ~plain, scrambled);
+      end
+      EditScrambler: begin
+        changed = plain;
+        for (int n = 0; n < edit.value; n++) begin
+          do bit_index = $urandom_range(57); while (changed[bit_index] != plain[bit_index]);
+          changed[bit_index] ^= 1'b1;
+        end
+        block[63:0] = block[66] ? ~changed : changed;
+        emit_block(lane, block, changed, 0);
+      end
+      EditDrop: ;
+      EditRepeat: begin
+        emit_block(lane, block, plain, scrambled);
+        emit_block(lane, block, plain, scrambled);
+      end
+      default: begin
+        // damage mode: one payload bit of every scrambled word, framing and diagnostic words intact
+        if (damage[lane] && scrambled) plain[0] ^= 1'b1;
+        emit_block(lane, block, plain, scrambled);
+      end
+    endcase
   endfunction
 
   function automatic bit [63:0] impair(int lane, bit [63:0] word);

@@ -858,6 +858,8 @@ task automatic test_repair(string mode);
   finish_test();
 endtask
 
+`include "azd_tb_tests_fault.svh"
+
 // each test runs from its own initial block, which keeps the generated code of one test apart from the others
 function automatic bit selected(string name);
   string chosen;
@@ -928,7 +930,7 @@ initial begin
           "top_replay_payload"
       ) || selected(
           "top_threshold_errors"
-      )))
+      ) || fault_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
