@@ -188,9 +188,11 @@ top_c2c_channel_repeat   C2C error on a burst word followed by   the packet is d
 top_peer_reset_axi       a side is reset with requests issued    SLVERR as predicted, no stale
                          and not yet issued at the far           response
                          completer
-top_block_slip           one lane drops 1 to 66 bits, then a     block or metaframe lock lost and
-                         lane of the other direction repeats a   regained, DEGRADE 1 on the
-                         whole block                             receiver, no retrain, no loss
+top_block_slip           a lane drops 1 to 66 bits, a lane of    block or metaframe lock lost and
+                         the other direction drops a whole       regained and DEGRADE 1 for the
+                         block, then a lane of the 8-lane map    drops, no lock loss, degrade or
+                         repeats a whole block                   retrain for the repeat, a replay,
+                                                                 no loss
 top_skip_retimer         skip words inserted at every metaframe  no error counter counts, no
                          position and deleted, one lane losing   replay, SKIP_DROP counts
                          a skip as another gains one in the

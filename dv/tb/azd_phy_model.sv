@@ -75,6 +75,7 @@ module azd_phy_model
   } edit_t;
 
   bit track;
+  bit debug;
   bit damage[LANES];
   edit_t edits[LANES][$];
   int edits_applied[EditKinds];
@@ -118,6 +119,7 @@ module azd_phy_model
     rt_insert_permille = 0;
     rt_delete_permille = 0;
     track = 0;
+    debug = 0;
     for (int k = 0; k < EditKinds; k++) edits_applied[k] = 0;
     for (int l = 0; l < LANES; l++) begin
       rt_position[l] = -1;
@@ -249,6 +251,13 @@ module azd_phy_model
       add_edit(l, EditRepeat, position, 0, 1);
       add_edit(l, EditDrop, position + gap, 0, 1);
     end
+  endfunction
+
+  // every tracked lane away from its sync word, so that edits queued now arm in the same metaframe
+  function automatic bit mid_metaframe(int length);
+    for (int l = 0; l < LANES; l++)
+    if (rt_enable[l] && rt_locked[l] && (rt_position[l] < 8 || rt_position[l] > length - 8)) return 0;
+    return 1;
   endfunction
 
   function automatic int edits_pending();
@@ -386,8 +395,6 @@ module azd_phy_model
 
     // arriving block: position and descrambled payload
     raw = block[66] ? ~block[63:0] : block[63:0];
-    framing = block[65:64] == AZD_FRM_CTRL && (raw == AZD_SYNC_WORD || raw == AZD_SKIP_WORD ||
-                                                raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM);
     if (block[65:64] == AZD_FRM_CTRL && raw == AZD_SYNC_WORD) begin
       rt_position[lane] = 0;
       rt_metaframes[lane]++;
@@ -395,8 +402,11 @@ module azd_phy_model
       rt_crc32[lane] = crc32_word(AZD_CRC32_INIT, AZD_SYNC_WORD);
       foreach (edits[lane][i]) edits[lane][i].armed = 1;
     end else if (rt_position[lane] >= 0) rt_position[lane]++;
-    if (block[65:64] == AZD_FRM_CTRL && raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM &&
-        raw != AZD_SKIP_WORD) begin
+
+    // the scrambler-state word is known by its position, since a scrambled word can carry its type
+    framing = block[65:64] == AZD_FRM_CTRL && (raw == AZD_SYNC_WORD || raw == AZD_SKIP_WORD ||
+        (rt_position[lane] == 1 && raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM));
+    if (framing && rt_position[lane] == 1) begin
       rt_in_state[lane] = raw[57:0];
       rt_out_state[lane] = raw[57:0];
       rt_state_known[lane] = 1;
@@ -428,7 +438,7 @@ module azd_phy_model
         EditInversion:
         match = scrambled && !diag && block[65:64] == 2'(edit.value) &&
             rt_position[lane] >= edit.position;
-        EditScrambler: match = framing && raw[AZD_FTYPE_HI:AZD_FTYPE_LO] == AZD_FTYPE_SCRAM;
+        EditScrambler: match = framing && rt_position[lane] == 1;
         EditCrc32: match = diag;
         default: match = 0;
       endcase
@@ -436,6 +446,9 @@ module azd_phy_model
     end
     if (found >= 0) begin
       edit = edits[lane][found];
+      if (debug)
+        $display("%s lane %0d: edit %0d at position %0d, metaframe %0d", NAME, lane, edit.kind,
+                 rt_position[lane], rt_metaframes[lane]);
       edits[lane].delete(found);
       edits_applied[edit.kind]++;
       if (edit.fix_crc32 && edit.kind != EditSkipInsert && edit.kind != EditSkipDelete)

@@ -148,15 +148,17 @@ task automatic expect_status(int side, bit [11:0] address, bit [31:0] mask, bit 
              ));
 endtask
 
-task automatic clear_all_counters(int side);
-  for (int n = 0; n < AZD_COUNTERS; n++) reg_write(side, AZD_REG_CNT_BASE + 12'(4 * n), 0);
+// the packet counters 19 to 21 are cleared only with the port counts, at bring-up
+task automatic clear_all_counters(int side, bit packets);
+  for (int n = 0; n < AZD_COUNTERS; n++)
+  if (packets || n < AZD_CNT_RX_PKTS) reg_write(side, AZD_REG_CNT_BASE + 12'(4 * n), 0);
   reg_write(side, AZD_REG_INT_STATUS, (1 << AZD_INT_SOURCES) - 1);
 endtask
 
 task automatic clear_both();
   fork
-    clear_all_counters(0);
-    clear_all_counters(1);
+    clear_all_counters(0, 0);
+    clear_all_counters(1, 0);
   join
 endtask
 
@@ -183,6 +185,17 @@ task automatic wait_state(int side, bit [31:0] mask, bit [31:0] expected, int ma
     fail_now($sformatf("%s: side %0d LINK_STATUS never matched %h under mask %h in %0d cycles",
                        what, side, expected, mask, max_cycles));
   end
+endtask
+
+task automatic wait_lane_lock(int side, int lane, int max_cycles, string what);
+  bit found;
+  bit [31:0] mask;
+  mask = 32'h1_0001 << lane;
+  if (side == 0) side_a.apb.poll(AZD_REG_LANE_LOCK, mask, mask, max_cycles, found);
+  else side_b.apb.poll(AZD_REG_LANE_LOCK, mask, mask, max_cycles, found);
+  if (!found)
+    tb_error($sformatf("%s: side %0d lane %0d without block and metaframe lock for %0d cycles",
+                       what, side, lane, max_cycles));
 endtask
 
 task automatic wait_both_up(int max_cycles, string what);
@@ -214,6 +227,17 @@ endfunction
 function automatic int payload_position();
   return 3 + $urandom_range(mf_len - 6);
 endfunction
+
+// edits are queued away from the sync words, so that every lane arms them in the same metaframe
+task automatic edit_window(int direction);
+  longint unsigned start;
+  start = cycle;
+  while (!(direction == 0 ? phy_ab.mid_metaframe(mf_len) : phy_ba.mid_metaframe(mf_len))) begin
+    if (cycle - start > 2 * metaframe_cycles())
+      fail_now($sformatf("PHY model of direction %0d never away from its sync words", direction));
+    @(posedge clk);
+  end
+endtask
 
 // wait until every queued edit of a PHY model has been applied
 task automatic wait_edits(int direction, int max_metaframes);
@@ -292,7 +316,10 @@ task automatic fault_bring_up(bit track);
   refm.shape_check = 0;
   port_count_enable = 1;
   port_counts_clear();
-  clear_both();
+  fork
+    clear_all_counters(0, 1);
+    clear_all_counters(1, 1);
+  join
   feeder_stop = 0;
   fork
     feed(0, fault_feed_low, fault_feed_high, 0, fault_stalled, 4);
@@ -344,38 +371,59 @@ function automatic int pick_lane(bit [15:0] among);
   return lane;
 endfunction
 
-// block slip: bits dropped on one lane, then a whole block repeated on a lane of the other way
+// block slips: bits dropped on a lane of a to b, a whole block dropped on a lane of b to a, and a
+// whole block repeated on a lane of the 8-lane map of a to b
 task automatic test_block_slip();
+  bit [15:0] health;
   int lane;
+  int slipped;
   int bits;
   fault_bring_up(0);
 
-  lane = $urandom_range(Lanes - 1);
+  slipped = $urandom_range(Lanes - 1);
   bits = 1 + $urandom_range(65);
-  $display("fault: lane %0d of a to b slips by %0d bits at cycle %0d", lane, bits, cycle);
-  phy_ab.slip_bits(lane, bits);
-  wait_state(1, 1 << RxMap8Bit, 1 << RxMap8Bit, 8 * metaframe_cycles(), "block slip a to b");
-  wait_both_up(20 * metaframe_cycles(), "block slip a to b");
-  repeat (4 * metaframe_cycles()) @(posedge clk);
-  expect_status(1, AZD_REG_LANE_LOCK, 32'h1_0001 << lane, 32'h1_0001 << lane,
-                "slipped lane holds block and metaframe lock");
-  expect_some(1, AZD_CNT_BLOCK_LOCK_LOSS, "block slip a to b");
-  expect_exact(1, AZD_CNT_DEGRADE, 1, "block slip a to b");
-  expect_exact(1, AZD_CNT_PHY_LOCK_LOSS, 0, "block slip a to b");
-  expect_exact(1, AZD_CNT_RETRAIN, 0, "block slip a to b");
-  expect_interrupt(1, AZD_INT_DEGRADE, 1, "block slip a to b");
-  expect_exact(0, AZD_CNT_BLOCK_LOCK_LOSS, 0, "block slip a to b, other way");
+  $display("fault: lane %0d of a to b slips by %0d bits at cycle %0d", slipped, bits, cycle);
+  phy_ab.slip_bits(slipped, bits);
+  wait_state(1, 1 << RxMap8Bit, 1 << RxMap8Bit, 8 * metaframe_cycles(), "bit slip a to b");
+  wait_both_up(20 * metaframe_cycles(), "bit slip a to b");
+  wait_lane_lock(1, slipped, 20 * metaframe_cycles(), "bit slip a to b");
+  expect_some(1, AZD_CNT_BLOCK_LOCK_LOSS, "bit slip a to b");
+  expect_exact(1, AZD_CNT_DEGRADE, 1, "bit slip a to b");
+  expect_exact(1, AZD_CNT_PHY_LOCK_LOSS, 0, "bit slip a to b");
+  expect_exact(1, AZD_CNT_RETRAIN, 0, "bit slip a to b");
+  expect_interrupt(1, AZD_INT_DEGRADE, 1, "bit slip a to b");
+  expect_exact(0, AZD_CNT_BLOCK_LOCK_LOSS, 0, "bit slip a to b, other way");
 
+  // one word too few moves every later sync slot, so metaframe lock is lost
+  clear_both();
   lane = $urandom_range(Lanes - 1);
-  $display("fault: lane %0d of b to a repeats 67 bits (one block) at cycle %0d", lane, cycle);
-  phy_ba.repeat_bits(lane, 67);
-  wait_state(0, 1 << RxMap8Bit, 1 << RxMap8Bit, 10 * metaframe_cycles(), "block slip b to a");
-  wait_both_up(20 * metaframe_cycles(), "block slip b to a");
-  expect_some(0, AZD_CNT_MF_LOCK_LOSS, "whole block slip b to a");
-  expect_exact(0, AZD_CNT_DEGRADE, 1, "whole block slip b to a");
-  expect_exact(0, AZD_CNT_RETRAIN, 0, "whole block slip b to a");
-  expect_interrupt(0, AZD_INT_DEGRADE, 1, "whole block slip b to a");
+  $display("fault: lane %0d of b to a drops 67 bits (one block) at cycle %0d", lane, cycle);
+  phy_ba.slip_bits(lane, 67);
+  wait_state(0, 1 << RxMap8Bit, 1 << RxMap8Bit, 10 * metaframe_cycles(), "block drop b to a");
+  wait_both_up(20 * metaframe_cycles(), "block drop b to a");
+  wait_lane_lock(0, lane, 20 * metaframe_cycles(), "block drop b to a");
+  expect_some(0, AZD_CNT_MF_LOCK_LOSS, "block drop b to a");
+  expect_exact(0, AZD_CNT_BLOCK_LOCK_LOSS, 0, "block drop b to a");
+  expect_exact(0, AZD_CNT_DEGRADE, 1, "block drop b to a");
+  expect_exact(0, AZD_CNT_RETRAIN, 0, "block drop b to a");
+  expect_interrupt(0, AZD_INT_DEGRADE, 1, "block drop b to a");
+
+  // one word too many is taken by the sync slot moving onto the late sync word
+  clear_both();
+  health = 16'hFFFF;
+  health[slipped] = 0;
+  lane = pick_lane(map8_of(health));
+  $display("fault: lane %0d of the 8-lane map of a to b repeats 67 bits at cycle %0d", lane, cycle);
+  phy_ab.repeat_bits(lane, 67);
   repeat (4 * metaframe_cycles()) @(posedge clk);
+  wait_both_up(20 * metaframe_cycles(), "block repeat a to b");
+  expect_exact(1, AZD_CNT_MF_LOCK_LOSS, 0, "block repeat a to b");
+  expect_exact(1, AZD_CNT_BLOCK_LOCK_LOSS, 0, "block repeat a to b");
+  expect_exact(1, AZD_CNT_DEGRADE, 0, "block repeat a to b");
+  expect_exact(1, AZD_CNT_RETRAIN, 0, "block repeat a to b");
+  expect_some(1, AZD_CNT_CRC32, "block repeat a to b");
+  expect_some(0, AZD_CNT_REPLAY, "block repeat a to b");
+  repeat (2 * metaframe_cycles()) @(posedge clk);
   fault_finish(300000);
 endtask
 
@@ -394,6 +442,8 @@ task automatic test_skip_retimer();
   deleted = 0;
   for (int round = 0; round < 12; round++) begin
     for (int d = 0; d < 2; d++) begin
+      edit_window(d);
+
       // one lane loses its skip word and another gains one in the same metaframe
       lane = $urandom_range(Lanes - 1);
       other = (lane + 1 + $urandom_range(Lanes - 2)) % Lanes;
@@ -430,13 +480,15 @@ task automatic test_skip_retimer();
 
     // pull every lane back towards no net change, again by skip words only
     if (round % 4 == 3)
-      for (int d = 0; d < 2; d++)
-      for (int l = 0; l < Lanes; l++)
-      if (net[d][l] > 0) begin
-        if (d == 0) phy_ab.add_edit(l, phy_ab.EditSkipDelete, 0, 0, 0);
-        else phy_ba.add_edit(l, phy_ba.EditSkipDelete, 0, 0, 0);
-        net[d][l]--;
-        deleted++;
+      for (int d = 0; d < 2; d++) begin
+        edit_window(d);
+        for (int l = 0; l < Lanes; l++)
+        if (net[d][l] > 0) begin
+          if (d == 0) phy_ab.add_edit(l, phy_ab.EditSkipDelete, 0, 0, 0);
+          else phy_ba.add_edit(l, phy_ba.EditSkipDelete, 0, 0, 0);
+          net[d][l]--;
+          deleted++;
+        end
       end
   end
   wait_edits(0, 3);
@@ -467,6 +519,7 @@ task automatic framing_phase(int kind, int value, int count, string what);
   for (int i = 0; i < count; i++)
     for (int d = 0; d < 2; d++) begin
       lane = $urandom_range(Lanes - 1);
+      edit_window(d);
       if (d == 0)
         phy_ab.add_edit(lane, kind, payload_position(), kind == phy_ab.EditInversion ? value : i,
                         kind == phy_ab.EditUnknown);
@@ -594,6 +647,7 @@ task automatic test_crc32_errors();
 
   // every lane of one row fails, so that row's fields are ignored
   clear_both();
+  edit_window(0);
   for (int l = 0; l < Lanes; l++) phy_ab.add_edit(l, phy_ab.EditCrc32, 0, $urandom_range(31), 0);
   wait_edits(0, 3);
   repeat (2 * metaframe_cycles()) @(posedge clk);
@@ -609,6 +663,7 @@ task automatic test_phy_lock_drop();
   int length;
   fault_bring_up(0);
   for (int d = 0; d < 2; d++) begin
+    clear_both();
     lane = $urandom_range(Lanes - 1);
     length = 64 + $urandom_range(1000);
     $display("fault: phy_rx_lock low for %0d cycles on lane %0d of %s at cycle %0d", length, lane,
@@ -623,8 +678,7 @@ task automatic test_phy_lock_drop();
     expect_exact(1 - d, AZD_CNT_RETRAIN, 0, "phy_rx_lock drop");
     expect_exact(d, AZD_CNT_PHY_LOCK_LOSS, 0, "phy_rx_lock drop, other way");
     expect_interrupt(1 - d, AZD_INT_DEGRADE, 1, "phy_rx_lock drop");
-    expect_status(1 - d, AZD_REG_LANE_LOCK, 32'h1_0001 << lane, 32'h1_0001 << lane,
-                  "lane relocked after phy_rx_lock returned");
+    wait_lane_lock(1 - d, lane, 20 * metaframe_cycles(), "phy_rx_lock drop");
   end
   fault_finish(300000);
 endtask
@@ -804,6 +858,7 @@ task automatic test_row_slip();
   int direction;
   int detected;
   int slips;
+  string action;
   fault_bring_up(1);
   slips = 8;
   detected = 0;
@@ -812,6 +867,7 @@ task automatic test_row_slip();
     counter_read(direction, AZD_CNT_REPLAY, replays_before[direction]);
     position = 3 + $urandom_range(mf_len - 40);
     gap = 1 + $urandom_range(30);
+    edit_window(direction);
     if (direction == 0) begin
       if (i % 4 < 2) phy_ab.row_drop(position, gap);
       else phy_ab.row_repeat(position, gap);
@@ -823,8 +879,9 @@ task automatic test_row_slip();
     repeat (3000) @(posedge clk);
     wait_both_up(20 * metaframe_cycles(), "row slip");
     counter_read(direction, AZD_CNT_REPLAY, replays_after[direction]);
-    $display("fault: row %0d %s and row %0d made good on %s, %0d replays", position,
-             i % 4 < 2 ? "dropped" : "repeated", position + gap, direction == 0 ? "a to b" : "b to a",
+    action = i % 4 < 2 ? "dropped" : "repeated";
+    $display("fault: row %0d %s and row %0d made good on %s, %0d replays", position, action,
+             position + gap, direction == 0 ? "a to b" : "b to a",
              replays_after[direction] - replays_before[direction]);
     if (replays_after[direction] != replays_before[direction]) detected++;
   end
@@ -928,6 +985,7 @@ task automatic test_fault_mix();
     direction = $urandom_range(1);
     lane = $urandom_range(Lanes - 1);
     kind = $urandom_range(MixKinds - 1);
+    edit_window(direction);
 
     // a stuck lane is repaired after a while, so that the link keeps at least eight lanes
     stuck_total = 0;
@@ -1086,10 +1144,13 @@ task automatic test_selftest_phy_edits();
     mismatch_before += mon_rx_b.scrambler_mismatches[l];
     skips_before += mon_rx_b.skips[l];
   end
+  edit_window(0);
   phy_ab.row_drop(10, 5);
   wait_edits(0, 3);
+  edit_window(0);
   phy_ab.row_repeat(mf_len - 40, 20);
   wait_edits(0, 3);
+  edit_window(0);
   for (int l = 0; l < Lanes; l++) begin
     phy_ab.add_edit(l, phy_ab.EditSkipInsert, l % 3 == 0 ? 0 : l % 3 == 1 ? mf_len - 1 : payload_position(), 0, 0);
     phy_ab.add_edit(l, phy_ab.EditUnknown, payload_position(), l, 1);
