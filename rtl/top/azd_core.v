@@ -288,6 +288,9 @@ module azd_core (
   wire [AZD_SEQ_W-1:0] pc_seq;
   wire pc_ack_valid;
   wire [AZD_SEQ_W-1:0] pc_ack;
+  wire pc_fold_valid;
+  wire [AZD_SEQ_W-1:0] pc_fold;
+  wire pc_fold_split;
   wire pc_ev_crc24;
   wire pc_ev_framing;
   wire pc_ev_unknown;
@@ -331,7 +334,8 @@ module azd_core (
   wire fc_ev_cal_timeout;
 
   // counters and interrupts
-  wire [AZD_COUNTERS-1:0] cnt_ev;
+  wire [AZD_CNT_RX_PKTS-1:0] cnt_ev;
+  wire [(AZD_COUNTERS-AZD_CNT_RX_PKTS)*2-1:0] cnt_pkt;
   wire [AZD_INT_SOURCES-1:0] int_ev;
 
   // registers
@@ -381,6 +385,7 @@ module azd_core (
       .rs_pool_used(rs_pool_used),
       .fc_xon(fc_xon),
       .cnt_ev(cnt_ev),
+      .cnt_pkt(cnt_pkt),
       .int_ev(int_ev)
   );
 
@@ -412,10 +417,12 @@ module azd_core (
   assign cnt_ev[AZD_CNT_DEGRADE] = lm_ev_degrade;
   assign cnt_ev[AZD_CNT_OOB_CRC4] = (D2D == 0) && ofr_cal_fail;
   assign cnt_ev[AZD_CNT_SKIP_DROP] = |lrx_ev_skip;
-  assign cnt_ev[AZD_CNT_RX_PKTS] = |rs_ev_rx_pkt;
-  assign cnt_ev[AZD_CNT_TX_PKTS] = (s0_axis_tvalid && s0_axis_tready && s0_axis_tlast) ||
-      (s1_axis_tvalid && s1_axis_tready && s1_axis_tlast);
-  assign cnt_ev[AZD_CNT_ERR_PKTS] = |rs_ev_err_pkt;
+
+  // packets, one count per port and direction
+  assign cnt_pkt[(AZD_CNT_RX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_rx_pkt[0]} + {1'b0, rs_ev_rx_pkt[1]};
+  assign cnt_pkt[(AZD_CNT_TX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, s0_axis_tvalid & s0_axis_tready & s0_axis_tlast} +
+      {1'b0, s1_axis_tvalid & s1_axis_tready & s1_axis_tlast};
+  assign cnt_pkt[(AZD_CNT_ERR_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_err_pkt[0]} + {1'b0, rs_ev_err_pkt[1]};
 
   assign int_ev[AZD_INT_LINK_DOWN] = lm_ev_link_down;
   assign int_ev[AZD_INT_LINK_UP] = lm_ev_link_up;
@@ -711,6 +718,7 @@ module azd_core (
       wire [AZD_SEQ_W-1:0] rr_req_id;
       wire rr_retrain;
       wire [3:0] rr_attempts;
+      wire rr_peer_ack_valid;
 
       azd_retry_tx u_retry_tx (
           .clk(clk),
@@ -724,7 +732,7 @@ module azd_core (
           .rt_beat_link(rt_beat_link),
           .rt_beat_seq(rt_beat_seq),
           .pc_valid(pc_valid),
-          .pc_ack_valid(pc_ack_valid),
+          .pc_ack_valid(rr_peer_ack_valid),
           .pc_ack(pc_ack),
           .pc_link(pc_link),
           .pc_link_type(pc_link_type),
@@ -761,6 +769,10 @@ module azd_core (
           .pc_link_id(pc_link_id),
           .pc_seq_valid(pc_seq_valid),
           .pc_seq(pc_seq),
+          .pc_ack_valid(pc_ack_valid),
+          .pc_fold_valid(pc_fold_valid),
+          .pc_fold(pc_fold),
+          .pc_fold_split(pc_fold_split),
           .cm_commit_seq(cm_commit_seq),
           .cm_commit_pos(cm_commit_pos),
           .cm_rollback(cm_rollback),
@@ -778,6 +790,7 @@ module azd_core (
           .rr_resume(rr_resume),
           .rr_abort(rr_abort),
           .rr_ack_seq(rr_ack_seq),
+          .rr_peer_ack_valid(rr_peer_ack_valid),
           .rr_req_valid(rr_req_valid),
           .rr_req_sync(rr_req_sync),
           .rr_req_seq(rr_req_seq),
@@ -807,6 +820,11 @@ module azd_core (
       assign rr_first = {AZD_POS_W{1'b0}};
       assign rr_resume = 1'b0;
       assign rr_abort = 1'b0;
+
+      // no sequence numbers without replay
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_fold = ^{pc_fold_valid, pc_fold, pc_fold_split};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
@@ -828,7 +846,9 @@ module azd_core (
   );
 
   // receive
-  azd_rx_parse u_rx_parse (
+  azd_rx_parse #(
+      .BUILD(BUILD)
+  ) u_rx_parse (
       .clk(clk),
       .rst_n(core_rst_n),
       .lm_link_up(lm_link_up),
@@ -849,6 +869,9 @@ module azd_core (
       .pc_seq(pc_seq),
       .pc_ack_valid(pc_ack_valid),
       .pc_ack(pc_ack),
+      .pc_fold_valid(pc_fold_valid),
+      .pc_fold(pc_fold),
+      .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
       .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)

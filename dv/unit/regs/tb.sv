@@ -17,6 +17,7 @@ module tb;
   logic [31:0] prdata [2];
   logic pready[2], pslverr[2], irq[2];
   logic [NCNT-1:0] cnt_ev;
+  logic [5:0] cnt_pkt;
   logic [NINT-1:0] int_ev;
   logic [15:0] health, rx_lanes, blk_lock, mf_lock;
   logic [19:0] pool_used;
@@ -79,7 +80,8 @@ module tb;
         .lrx_mf_lock(mf_lock),
         .rs_pool_used(pool_used),
         .fc_xon(xon),
-        .cnt_ev(cnt_ev),
+        .cnt_ev(cnt_ev[18:0]),
+        .cnt_pkt(cnt_pkt),
         .int_ev(int_ev)
     );
   end
@@ -183,6 +185,7 @@ module tb;
     };
     logic [31:0] v, e;
     int nq = 67;
+    logic [31:0] short_len[] = '{0, 2, 64, 70, 71, 32'h0000_4046, 32'h0001_0000};
 
     // reset values
     foreach (cfg[i]) rd_exp(b, cfg[i], reset_of(b, cfg[i]), "reset");
@@ -199,11 +202,25 @@ module tb;
     repeat (20) begin
       foreach (cfg[i]) begin
         v = $urandom;
+        if (cfg[i] == 12'h010) v = 72 + $urandom_range(0, 16383 - 72);
         wr(b, cfg[i], v);
         v &= mask[i];
         rd_exp(b, cfg[i], v, "read back");
       end
     end
+
+    // metaframe lengths below 72 are refused and leave the field as it was
+    wr(b, 12'h010, 32'h0000_0048);
+    foreach (short_len[k]) begin
+      logic [31:0] rd;
+      logic err;
+      apb(b, 1, 12'h010, short_len[k], rd, err);
+      checks++;
+      if (!err) fail($sformatf("build %0d: no pslverr for metaframe length %0d", b, short_len[k]));
+      rd_exp(b, 12'h010, 32'h0000_0048, "metaframe length after a refused write");
+    end
+    wr(b, 12'h010, 32'h0000_0049);
+    rd_exp(b, 12'h010, 32'h0000_0049, "metaframe length 72 with bit 0 set");
 
     // outputs follow the registers
     wr(b, 12'h00C, 32'h0010_0C28);
@@ -303,11 +320,14 @@ module tb;
     end
     for (int t = 0; t < 300; t++) begin
       @(negedge clk);
-      cnt_ev = $urandom;
-      for (int c = 0; c < NCNT; c++) n[c] += cnt_ev[c];
+      cnt_ev  = $urandom;
+      cnt_pkt = $urandom;
+      for (int c = 0; c < 19; c++) n[c] += cnt_ev[c];
+      for (int c = 19; c < NCNT; c++) n[c] += cnt_pkt[2*(c-19)+:2];
     end
     @(negedge clk);
-    cnt_ev = 0;
+    cnt_ev  = 0;
+    cnt_pkt = 0;
     for (int c = 0; c < NCNT; c++) begin
       rd_exp(0, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
       rd_exp(1, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
@@ -328,6 +348,38 @@ module tb;
     penable = 0;
     cnt_ev = 0;
     rd_exp(0, 12'h10C, 1, "event during clear");
+
+    // three packets in the cycle of the clearing write of a packet counter
+    @(negedge clk);
+    psel = 2'b01;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h100 + 4 * 20;
+    pwdata = 0;
+    @(negedge clk);
+    penable = 1;
+    cnt_pkt = 6'b00_11_00;
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    cnt_pkt = 0;
+    rd_exp(0, 12'h150, 3, "packets during clear");
+
+    // a packet counter saturates when three packets cross its limit
+    g_dut[0].dut.reg_cnt[21] = 32'hFFFF_FFFE;
+    @(negedge clk);
+    cnt_pkt = 6'b11_00_00;
+    @(negedge clk);
+    cnt_pkt = 0;
+    rd_exp(0, 12'h154, 32'hFFFF_FFFF, "packet counter saturated");
+    g_dut[0].dut.reg_cnt[19] = 32'h0000_0010;
+    @(negedge clk);
+    cnt_pkt = 6'b00_00_10;
+    @(negedge clk);
+    cnt_pkt = 6'b00_00_11;
+    @(negedge clk);
+    cnt_pkt = 0;
+    rd_exp(0, 12'h14C, 32'h0000_0015, "two and three packets in one cycle");
 
     // saturation
     g_dut[0].dut.reg_cnt[5] = 32'hFFFF_FFFD;
@@ -350,10 +402,10 @@ module tb;
     if (irq[0]) fail("irq after clear");
     for (int c = 19; c < NCNT; c++) begin
       @(negedge clk);
-      cnt_ev = 1 << c;
+      cnt_pkt = 6'b11 << 2 * (c - 19);
     end
     @(negedge clk);
-    cnt_ev = 0;
+    cnt_pkt = 0;
     rd_exp(0, 12'h060, 0, "packet counters raise no interrupt");
     for (int c = 0; c < 19; c++) begin
       @(negedge clk);
@@ -434,6 +486,7 @@ module tb;
     paddr = 0;
     pwdata = 0;
     cnt_ev = 0;
+    cnt_pkt = 0;
     int_ev = 0;
     health = 0;
     rx_lanes = 0;
