@@ -21,6 +21,11 @@ rtl/tx/azd_tx_sched_engine.v
 rtl/tx/azd_tx_sched.v
 rtl/tx/azd_burst_pack_fifo.v
 rtl/tx/azd_burst_pack.v
+rtl/tunnel/azd_proto_txq.v
+rtl/tunnel/azd_axi_req_addrq.v
+rtl/tunnel/azd_axi_req_pack.v
+rtl/tunnel/azd_axi_req_rsp.v
+rtl/tunnel/azd_axi_req.v
 rtl/retry/azd_retry_tx.v
 rtl/retry/azd_retry_rx.v
 rtl/link/azd_crc24_beat.v
@@ -33,6 +38,9 @@ rtl/rx/azd_rx_rowpool.v
 rtl/rx/azd_rx_lists.v
 rtl/rx/azd_rx_egress.v
 rtl/rx/azd_rx_reasm.v
+rtl/tunnel/azd_proto_rxbuf.v
+rtl/tunnel/azd_axi_cpl.v
+rtl/tunnel/azd_msg.v
 rtl/fc/azd_fc_cal_rx.v
 rtl/fc/azd_fc.v
 rtl/regs/azd_regs.v
