@@ -219,9 +219,9 @@ top_retrain_skew32       skew of exactly 32 blocks on one lane   link up on 16 l
                          per direction, two requested retrains,  retrain, no loss
                          the skew moved to another lane during
                          the second
-top_row_slip             a whole row dropped or repeated on      at least one replay, no lane error
-                         every lane without a bit error, the     counted, no loss or duplicate
-                         metaframe made whole by a later row
+top_row_slip             a whole row dropped or repeated on      a replay for every slip, no lane
+                         every lane without a bit error, the     error counted, no loss or
+                         metaframe made whole by a later row     duplicate
 top_stalled_sink_replay  one sink channel stalled for the whole  the other 31 channels of its slice
                          test, error bursts both ways, every     at 80% or more of the per-channel
                          other channel loaded                    rate of the other slice,
@@ -234,8 +234,10 @@ top_soak                 ``make soak``: 500,000 cycles at 1e-6   no corruption, 
                          retimers adding and dropping skips      of the error-free window
 =======================  ======================================  ==================================
 
-Every fault test reads the counter and INT_STATUS bit of each receive error
-and link event it injects over APB and compares them with what it injected.
+Every fault test runs AXI writes, reads and doorbells through the tunnel
+both ways when it is given ``+tunnel``. Every fault test reads the counter
+and INT_STATUS bit of each receive error and link event it injects over APB
+and compares them with what it injected.
 The count must be exact where one injection gives one event in one cycle,
 and at least one where the fault can cascade. Each test ends by checking
 that a write clears every counter and that INT_STATUS clears by W1C. Counters

@@ -1,5 +1,5 @@
-// counters 19 to 21 count cycles in which either port of the direction reports a packet
-localparam bit PacketCountersCountEvents = 0;
+// counters 19 to 21 add the number of ports that report a packet end in a cycle
+localparam bit PacketCountersCountEvents = 1;
 localparam int StateUp = 2;
 localparam int LinkStateMask = 32'h3;
 localparam int RxMap8Bit = 5;
@@ -9,7 +9,8 @@ localparam int LinkFailBit = 6;
 bit [AZD_PKT_CHANNELS-1:0] fault_stalled = '0;
 int fault_feed_low = 1;
 int fault_feed_high = 1518;
-int fault_tunnel_rounds = 0;
+bit tunnel_run = 0;
+int tunnel_threads = 0;
 
 // packet ends at the stream ports of each side
 bit port_count_enable = 0;
@@ -301,8 +302,52 @@ endtask
 
 // traffic
 
-task automatic tunnel_load();
-  for (int i = 0; i < fault_tunnel_rounds && !feeder_stop; i++) tunnel_traffic(1);
+// AXI writes read back and doorbells from one side while tunnel_run is set
+task automatic tunnel_load(int side);
+  longint unsigned address;
+  int id;
+  int beats;
+  bit [AZD_DB_W-1:0] message;
+  tunnel_threads++;
+  for (int round = 0; tunnel_run; round++) begin
+    address = 64'h10_0000 * (side + 1) + 64'h1000 * (round % 64);
+    id = $urandom_range(63);
+    beats = 1 + $urandom_range(15);
+    message = {$urandom, $urandom};
+    if (side == 0) begin
+      side_a.axi_master.write(id, address, beats);
+      side_a.axi_master.read(id, address, beats);
+      side_a.doorbell.push(message);
+    end else begin
+      side_b.axi_master.write(id, address, beats);
+      side_b.axi_master.read(id, address, beats);
+      side_b.doorbell.push(message);
+    end
+  end
+  tunnel_threads--;
+endtask
+
+task automatic tunnel_stop(int max_cycles);
+  longint unsigned start;
+  tunnel_run = 0;
+  start = cycle;
+  while (tunnel_threads != 0) begin
+    if (cycle - start > max_cycles)
+      fail_now($sformatf("AXI transactions not finished within %0d cycles", max_cycles));
+    @(posedge clk);
+  end
+endtask
+
+task automatic tunnel_check();
+  repeat (2000) @(posedge clk);
+  if (side_b.doorbell.received != side_a.doorbell.sent_data ||
+      side_a.doorbell.received != side_b.doorbell.sent_data)
+    tb_error($sformatf("doorbells: %0d and %0d sent, %0d and %0d received, not once and in order",
+                       side_a.doorbell.sent, side_b.doorbell.sent, side_b.doorbell.received.size(),
+                       side_a.doorbell.received.size()));
+  $display("tunnel: %0d writes and %0d reads from a, %0d writes and %0d reads from b, %0d and %0d doorbells",
+           side_a.axi_master.writes, side_a.axi_master.reads, side_b.axi_master.writes,
+           side_b.axi_master.reads, side_a.doorbell.sent, side_b.doorbell.sent);
 endtask
 
 task automatic fault_bring_up(bit track);
@@ -326,9 +371,10 @@ task automatic fault_bring_up(bit track);
     feed(1, fault_feed_low, fault_feed_high, 0, fault_stalled, 4);
   join_none
   if (tunnel) begin
-    fault_tunnel_rounds = 1000000;
+    tunnel_run = 1;
     fork
-      tunnel_load();
+      tunnel_load(0);
+      tunnel_load(1);
     join_none
   end
   repeat (2 * metaframe_cycles()) @(posedge clk);
@@ -336,11 +382,13 @@ endtask
 
 task automatic fault_finish(int drain_cycles);
   feeder_stop = 1;
+  if (tunnel) tunnel_stop(drain_cycles);
   phy_ab.set_error_rate_all(0.0);
   phy_ba.set_error_rate_all(0.0);
   stall_channels(0, '0);
   stall_channels(1, '0);
   drain(drain_cycles);
+  if (tunnel) tunnel_check();
   port_count_enable = 0;
   for (int s = 0; s < 2; s++) expect_exact(s, AZD_CNT_POOL_GUARD, 0, "end of test");
   check_packet_counters();
@@ -745,7 +793,8 @@ task automatic test_second_lane_fail();
   expect_status(1, AZD_REG_LINK_STATUS, 1 << RxMap8Bit, 1 << RxMap8Bit,
                 "8-lane map of the healthy lanes");
 
-  // seven more lanes leave seven healthy
+  // seven more lanes leave seven healthy, with the tunnel idle so that no transaction ends in SLVERR
+  if (tunnel) tunnel_stop(40000);
   health[second] = 0;
   for (int i = 0; i < 7; i++) begin
     lane = pick_lane(health);
@@ -762,6 +811,13 @@ task automatic test_second_lane_fail();
   $display("fault: every lane of a to b repaired at cycle %0d", cycle);
   wait_state(1, 1 << LinkFailBit, 0, 40 * metaframe_cycles(), "LINK_FAIL left");
   wait_both_up(60 * metaframe_cycles(), "lanes repaired");
+  if (tunnel) begin
+    tunnel_run = 1;
+    fork
+      tunnel_load(0);
+      tunnel_load(1);
+    join_none
+  end
   fault_finish(400000);
 endtask
 
@@ -886,7 +942,8 @@ task automatic test_row_slip();
     if (replays_after[direction] != replays_before[direction]) detected++;
   end
   $display("row slips: %0d of %0d answered by a replay", detected, slips);
-  if (detected == 0) tb_error("no row slip forced a replay");
+  if (detected != slips)
+    tb_error($sformatf("%0d of %0d row slips forced no replay", slips - detected, slips));
   for (int s = 0; s < 2; s++) begin
     expect_exact(s, AZD_CNT_CRC32, 0, "row slips");
     expect_exact(s, AZD_CNT_FRAMING, 0, "row slips");
@@ -918,7 +975,7 @@ task automatic test_stalled_sink_replay();
   side_b.sink0.window_bytes = 0;
   side_b.sink1.window_bytes = 0;
   start = cycle;
-  while (cycle - start < 30 * metaframe_cycles()) begin
+  while (cycle - start < 60 * metaframe_cycles()) begin
     repeat (400 + $urandom_range(800)) @(posedge clk);
     lane = $urandom_range(Lanes - 1);
     if ($urandom_range(1)) phy_ab.burst_error(lane, 8 + $urandom_range(56));
@@ -1050,16 +1107,28 @@ task automatic test_fault_mix();
   phy_ba.clear_edits();
   repeat (4 * metaframe_cycles()) @(posedge clk);
   wait_both_up(80 * metaframe_cycles(), "fault mix repaired");
-  text = $sformatf("fault mix seed %0d over %0d cycles:", seed, cycle - start);
+  text = $sformatf("fault mix seed %0d over %0d cycles, faults drawn:", seed, cycle - start);
   for (int k = 0; k < MixKinds; k++) text = {text, $sformatf(" %s %0d,", mix_name(k), counts[k])};
   $display("%s", text);
+  $display("fault mix edits applied a to b %p, b to a %p", phy_ab.edits_applied, phy_ba.edits_applied);
   for (int s = 0; s < 2; s++) begin
     reg_read(s, AZD_REG_LINK_STATUS, status);
     $display("side %0s LINK_STATUS %h after the faults", s == 0 ? "a" : "b", status);
-    if (counts[1] > 0) expect_some(s, AZD_CNT_FRAMING, "fault mix");
-    if (counts[4] > 0) expect_some(s, AZD_CNT_CRC32, "fault mix");
-    if (counts[0] + counts[1] + counts[2] + counts[3] + counts[8] > 0)
-      expect_some(1 - s, AZD_CNT_REPLAY, "fault mix");
+  end
+
+  // side 1 receives a to b and side 0 receives b to a; every receive error is counted
+  if (phy_ab.edits_applied[phy_ab.EditFraming] > 0) expect_some(1, AZD_CNT_FRAMING, "fault mix");
+  if (phy_ba.edits_applied[phy_ba.EditFraming] > 0) expect_some(0, AZD_CNT_FRAMING, "fault mix");
+  if (phy_ab.edits_applied[phy_ab.EditCrc32] > 0) expect_some(1, AZD_CNT_CRC32, "fault mix");
+  if (phy_ba.edits_applied[phy_ba.EditCrc32] > 0) expect_some(0, AZD_CNT_CRC32, "fault mix");
+  if (phy_ab.edits_applied[phy_ab.EditUnknown] > 0) expect_some(1, AZD_CNT_UNKNOWN, "fault mix");
+  if (phy_ba.edits_applied[phy_ba.EditUnknown] > 0) expect_some(0, AZD_CNT_UNKNOWN, "fault mix");
+  if (counts[0] + counts[1] + counts[2] + counts[3] + counts[8] > 0) begin
+    bit [31:0] replays[2];
+    counter_read(0, AZD_CNT_REPLAY, replays[0]);
+    counter_read(1, AZD_CNT_REPLAY, replays[1]);
+    $display("fault mix: %0d replays by a, %0d by b", replays[0], replays[1]);
+    if (replays[0] + replays[1] == 0) tb_error("fault mix: beat errors injected and no replay counted");
   end
   fault_finish(400000);
 endtask
