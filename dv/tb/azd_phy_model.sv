@@ -400,7 +400,13 @@ module azd_phy_model
       rt_metaframes[lane]++;
       rt_dirty[lane] = 0;
       rt_crc32[lane] = crc32_word(AZD_CRC32_INIT, AZD_SYNC_WORD);
-      foreach (edits[lane][i]) edits[lane][i].armed = 1;
+      // a search that found no block in its first metaframe looks from the start of the next
+      foreach (edits[lane][i]) begin
+        if (edits[lane][i].armed && edits[lane][i].kind inside {EditSkipDelete, EditFraming,
+                                                                EditUnknown, EditInversion})
+          edits[lane][i].position = 0;
+        edits[lane][i].armed = 1;
+      end
     end else if (rt_position[lane] >= 0) rt_position[lane]++;
 
     // the scrambler-state word is known by its position, since a scrambled word can carry its type

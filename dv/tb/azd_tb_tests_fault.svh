@@ -574,7 +574,7 @@ task automatic framing_phase(int kind, int value, int count, string what);
       else
         phy_ba.add_edit(lane, kind, payload_position(), kind == phy_ba.EditInversion ? value : i,
                         kind == phy_ba.EditUnknown);
-      wait_edits(d, 3);
+      wait_edits(d, 6);
       repeat (metaframe_cycles()) @(posedge clk);
     end
   wait_both_up(20 * metaframe_cycles(), what);
@@ -1038,7 +1038,7 @@ task automatic test_fault_mix();
   for (int d = 0; d < 2; d++) for (int l = 0; l < Lanes; l++) stuck[d][l] = 0;
   start = cycle;
   while (cycle - start < 60 * metaframe_cycles()) begin
-    repeat (500 + $urandom_range(3000)) @(posedge clk);
+    repeat (200 + $urandom_range(1200)) @(posedge clk);
     direction = $urandom_range(1);
     lane = $urandom_range(Lanes - 1);
     kind = $urandom_range(MixKinds - 1);
@@ -1225,7 +1225,7 @@ task automatic test_selftest_phy_edits();
     phy_ab.add_edit(l, phy_ab.EditUnknown, payload_position(), l, 1);
   end
   phy_ab.add_edit(3, phy_ab.EditSkipDelete, 0, 0, 0);
-  wait_edits(0, 4);
+  wait_edits(0, 6);
   repeat (3 * metaframe_cycles()) @(posedge clk);
   framing_before = 0;
   for (int l = 0; l < Lanes; l++)
