@@ -83,6 +83,7 @@ directions.
 | 1518-byte packets, six sinks stalled | 96.6% | none | `make test` (top_rate_1518) |
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 92.1% of error-free | 80% | `make test` (top_error_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
+| goodput at 1e-6 errors per bit per lane with error bursts and retimer skips, 506,056 cycles | 89.2% of error-free | 80% | `make soak` (top_soak) |
 | one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
 
 Every top-level run checks each channel's data exactly (order, no loss, no
@@ -90,6 +91,22 @@ duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
 disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
 not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
 runs the full length outside CI and was not run for this figure.
+
+`make soak` runs the requirement's soak: 500,000 cycles (506,056 measured) at
+1e-6 random errors per bit per lane in both directions, with an error burst
+of 2 to 64 bits every 5,000 to 15,000 cycles and retimers adding and dropping
+skip words, under packets of 64 to 1518 bytes on every channel and AXI and
+doorbell traffic through the tunnel, metaframe 2048, seed 1. Goodput is
+compared with a 100,000-cycle error-free window of the same run. Every one
+of 164,135 packets was delivered once, in order and unchanged.
+
+The link-fault tests (`top_block_slip` to `top_fault_mix`, listed in
+doc/verification.rst) inject each fault of the requirements between the two
+adapters under full packet and tunnel traffic, read each counter and
+interrupt bit over APB and compare it with what was injected. The lane PHY
+model edits the descrambled stream by metaframe position, so it can drop or
+repeat whole rows, damage framing bits, control forms, inversion bits,
+scrambler-state words and diagnostic CRC32 fields without other damage.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
