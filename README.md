@@ -90,6 +90,12 @@ directions.
 | D2D flow-control loop, 32 blocks of skew both ways | 172 cycles | 176 used for the thresholds | `make test` (top_fc_loop) |
 | rows gained by a stalled slice after its XOFF | 157 | headroom 200 | `make test` (top_fc_loop) |
 
+The completer alone, in the `axi_cpl` unit bench with a memory that is
+always ready, presents 16-beat writes at 0.942 W beats per cycle
+(cpl_write_rate) and returns 16-beat reads at 1.0 R beat per cycle
+(cpl_read_rate). A write costs one cycle for its header and address, so
+this is 16 of every 17 cycles.
+
 Every top-level run checks each channel's data exactly (order, no loss, no
 duplication), the pool bound, the XOFF bound of 2 x BurstMax words and the
 disparity bound. The error soak of `make test` runs two 50,000-cycle windows,
@@ -114,7 +120,10 @@ scrambler-state words and diagnostic CRC32 fields without other damage.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
-scheduler at +390 ps. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
+scheduler at +390 ps. The completer `azd_axi_cpl`, with its 8192-word
+request buffer in 64 `fakeregfile_128x64` tiles, is 99,916 cells and meets
+timing at +564 ps (`make synth SYN_TOP=azd_axi_cpl`), its worst path running
+from port to port. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
 transmitter (8,592 cells) through the OpenROAD flow with every net routed, no
 route DRC violation, setup +853 ps and hold +23 ps at the slow corner and
 setup +1716 ps and hold +24 ps at the fast corner. The whole `azd_d2d_top`
@@ -126,9 +135,10 @@ route.
 Each line is a feature not yet built, a missed target or a test that
 fails, with its reason.
 
-- The AXI4 tunnel (`azd_axi_req`, `azd_axi_cpl`) and the doorbell unit
-  (`azd_msg`) are not built. Their ports on `azd_d2d_top` are driven idle,
-  and `top_smoke_tunnel` fails for that reason.
+- After a peer reset, response packets of the old epoch that were already
+  complete in the completer's channel 65 queue (at most its 128 words) still
+  reach the reset side. Its requester drops them by their tag, but they were
+  never reserved in its response buffer.
 - The C2C build (`azd_c2c_top` with the out-of-band flow-control units) has
   its ports only. Lint, elaboration and tests run on the D2D build alone.
 - The coverage and formal targets are not in CI yet; they join once every
