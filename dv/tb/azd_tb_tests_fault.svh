@@ -282,14 +282,15 @@ task automatic check_packet_counters();
   end
 endtask
 
-// a write clears a counter and W1C clears INT_STATUS; the quiet link adds no event but skip drops
+// a write clears a counter and W1C clears INT_STATUS; the quiet link adds no event but skip drops,
+// which lanes skewed by retimers report in different cycles
 task automatic check_clear();
   bit [31:0] value;
   for (int s = 0; s < 2; s++) begin
     for (int n = 0; n < AZD_COUNTERS; n++) begin
       reg_write(s, AZD_REG_CNT_BASE + 12'(4 * n), $urandom);
       counter_read(s, n, value);
-      if (n == AZD_CNT_SKIP_DROP ? value > 1 : value != 0)
+      if (n == AZD_CNT_SKIP_DROP ? value > Lanes : value != 0)
         tb_error($sformatf("side %0d counter %s reads %0d after its clearing write", s,
                            counter_name(n), value));
     end
