@@ -166,3 +166,14 @@ fails, with its reason.
   M21 sets the tail bits of an entry whose segments are all invalid, and
   M25 starts the scheduler in a visit of slot 0 that ends in the first
   cycle after reset. Neither has a proof.
+- Around a retrain (requested, forced by eight failed attempts, or after a
+  lane of an 8-lane map fails), a transmitter sends burst or idle words
+  whose CRC24 does not match the accumulation of doc/link_format.rst over
+  the words sent before them. The far receiver takes them as CRC24 errors
+  and replays, so no data is lost, but the transmit monitors flag them.
+  `top_second_lane_fail`, `top_widen_after_repair`, `top_eight_failures`,
+  `top_retrain_skew32` and the `top_fault_mix` seeds that meet a retrain
+  fail for this reason alone.
+- Counter saturation at all ones cannot be reached from the ports in a
+  top-level simulation, and the count of an event in the cycle of a
+  clearing write is not checked at the top level.
