@@ -836,6 +836,8 @@ task automatic test_repair(string mode);
   finish_test();
 endtask
 
+`include "azd_tb_tests_fault.svh"
+
 // each test runs from its own initial block, which keeps the generated code of one test apart from the others
 function automatic bit selected(string name);
   string chosen;
@@ -910,7 +912,7 @@ initial begin
           "top_fc_loop"
       ) || selected(
           "top_pkt_counters"
-      ) || axi_test_selected()))
+      ) || axi_test_selected() || fault_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 

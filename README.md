@@ -107,6 +107,10 @@ directions.
 The transmit-path figures come from the `tx_sched` unit bench (queues,
 scheduler and packer with the reset BurstMax, BurstShort, BurstMin and
 QUANTUM), and count the data words in the beats leaving the packer.
+| goodput at 1e-6 errors per bit per lane with error bursts and retimer skips, 506,056 cycles | 89.2% of error-free | 80% | `make soak` (top_soak) |
+| one channel of 1518-byte packets alone | 39.8% | none | `make test` (top_single_channel) |
+| D2D flow-control loop, 32 blocks of skew both ways | 172 cycles | 176 used for the thresholds | `make test` (top_fc_loop) |
+| rows gained by a stalled slice after its XOFF | 157 | headroom 200 | `make test` (top_fc_loop) |
 
 The completer alone, in the `axi_cpl` unit bench with a memory that is
 always ready, presents 16-beat writes at 0.942 W beats per cycle
@@ -161,6 +165,22 @@ doorbell wait counts every word that leaves the packer after the message
 slot takes the message, 200 messages behind 2048-byte packets. The error
 soak of `make test` runs two 50,000-cycle windows, not the 500,000 cycles of the requirement; `top_error_soak +soak=1000000`
 runs the full length outside CI and was not run for this figure.
+
+`make soak` runs the requirement's soak: 500,000 cycles (506,056 measured) at
+1e-6 random errors per bit per lane in both directions, with an error burst
+of 2 to 64 bits every 5,000 to 15,000 cycles and retimers adding and dropping
+skip words, under packets of 64 to 1518 bytes on every channel and AXI and
+doorbell traffic through the tunnel, metaframe 2048, seed 1. Goodput is
+compared with a 100,000-cycle error-free window of the same run. Every one
+of 164,135 packets was delivered once, in order and unchanged.
+
+The link-fault tests (`top_block_slip` to `top_fault_mix`, listed in
+doc/verification.rst) inject each fault of the requirements between the two
+adapters under full packet and tunnel traffic, read each counter and
+interrupt bit over APB and compare it with what was injected. The lane PHY
+model edits the descrambled stream by metaframe position, so it can drop or
+repeat whole rows, damage framing bits, control forms, inversion bits,
+scrambler-state words and diagnostic CRC32 fields without other damage.
 
 Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
@@ -258,3 +278,14 @@ fails, with its reason.
   M21 sets the tail bits of an entry whose segments are all invalid, and
   M25 starts the scheduler in a visit of slot 0 that ends in the first
   cycle after reset. Neither has a proof.
+- Around a retrain (requested, forced by eight failed attempts, or after a
+  lane of an 8-lane map fails), a transmitter sends burst or idle words
+  whose CRC24 does not match the accumulation of doc/link_format.rst over
+  the words sent before them. The far receiver takes them as CRC24 errors
+  and replays, so no data is lost, but the transmit monitors flag them.
+  `top_second_lane_fail`, `top_widen_after_repair`, `top_eight_failures`,
+  `top_retrain_skew32` and the `top_fault_mix` seeds that meet a retrain
+  fail for this reason alone.
+- Counter saturation at all ones cannot be reached from the ports in a
+  top-level simulation, and the count of an event in the cycle of a
+  clearing write is not checked at the top level.
