@@ -107,7 +107,7 @@ Synthesis of each unit alone on ASAP7 at the slow corner (2.78 ns, 834 ps
 port delays, before placement) meets timing in every unit; the worst is the
 scheduler at +276 ps (69,083 cells). The packer is 58,299 cells, of which 32
 are the register-file macros of its chunk queues, against 156,807 before its
-datapath was rebuilt. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
+datapath was rebuilt; its last timed version missed by 148 ps and the shortened planning path has not been timed yet. `make pnr PNR_UNITS=azd_lane_tx` takes the lane
 transmitter (8,592 cells) through the OpenROAD flow with every net routed, no
 route DRC violation, setup +853 ps and hold +23 ps at the slow corner and
 setup +1716 ps and hold +24 ps at the fast corner. The whole `azd_d2d_top`
