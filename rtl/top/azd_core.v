@@ -1448,6 +1448,20 @@ module azd_core (
       assign axc_rec_end = 1'b0;
       assign axc_rec_sop = 1'b0;
       assign axc_rd_data = {AZD_BEAT_W{1'b0}};
+
+      // the tunnel and doorbell ports have no user in the C2C build
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_proto = ^{db_rx_ready, db_tx_data, db_tx_valid, m_axi_arready, m_axi_awready,
+          m_axi_bid, m_axi_bresp, m_axi_bvalid, m_axi_rdata, m_axi_rid, m_axi_rlast, m_axi_rresp,
+          m_axi_rvalid, m_axi_wready, pk_mg_ready, s_axi_araddr, s_axi_arburst, s_axi_arcache,
+          s_axi_arid, s_axi_arlen, s_axi_arlock, s_axi_arprot, s_axi_arqos, s_axi_arsize,
+          s_axi_arvalid, s_axi_awaddr, s_axi_awburst, s_axi_awcache, s_axi_awid, s_axi_awlen,
+          s_axi_awlock, s_axi_awprot, s_axi_awqos, s_axi_awsize, s_axi_awvalid, s_axi_bready,
+          s_axi_rready, s_axi_wdata, s_axi_wlast, s_axi_wstrb, s_axi_wvalid, sch_axc_rd_valid,
+          sch_axc_rd_words, sch_axc_take_bytes, sch_axc_take_last, sch_axc_take_valid,
+          sch_axq_rd_valid, sch_axq_rd_words, sch_axq_take_bytes, sch_axq_take_last,
+          sch_axq_take_valid};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 
