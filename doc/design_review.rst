@@ -6,7 +6,7 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
-D1 to D8 come from a review of the landed D2D design.
+D1 to D9 come from a review of the landed D2D design.
 A covering test marked as not yet written is in the plan of
 :doc:`verification` but not yet in the suite.
 
@@ -173,17 +173,6 @@ A covering test marked as not yet written is in the plan of
      - The commit bus carries three segments, and reassembly appends three
        bursts per beat and slice.
      - top_three_commits, tx_sched bench (tx_three_close), parse bench
-   * - D3
-     - The packer placed each chunk into a 48-word buffer from any of 16
-       source words at any position, which built a full crossbar of 157,000
-       cells in standalone synthesis.
-     - area
-     - Each engine's chunk is rotated once by its destination position in a
-       four-stage shifter and written into a ring of four beat rows by word
-       enables. The chunk queues read one chunk per engine and cycle, so
-       their data sits in register-file macros.
-     - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
-       top_rate_64, top_three_commits
    * - D1
      - One sink stalls for good. After a replay its channel took the slice
        pool past POOL_THRESH.XOFF, and the 31 other channels of the slice
@@ -250,3 +239,14 @@ A covering test marked as not yet written is in the plan of
      - None at the reset limit: the round trip measured 158 beats against
        160, and the margin is listed as a known issue.
      - top_fc_loop (most beats unacknowledged)
+   * - D9
+     - The packer placed each chunk into a 48-word buffer from any of 16
+       source words at any position, which built a full crossbar of 157,000
+       cells in standalone synthesis.
+     - area
+     - Each engine's chunk is rotated once by its destination position in a
+       four-stage shifter and written into a ring of four beat rows by word
+       enables. The chunk queues read one chunk per engine and cycle, so
+       their data sits in register-file macros.
+     - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
+       top_rate_64, top_three_commits

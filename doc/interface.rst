@@ -336,9 +336,9 @@ m_axi_rlast       1     in   ignored   last read beat
 The completer issues requests in the order they arrive on the link, with the
 far requester's ID. It has at most 32 transactions outstanding, which is
 never more than the far requester allows. Write data follows its address in
-order, and WVALID of a write is raised only after its address has been
-accepted. The memory on ``m_axi`` must therefore accept a write address
-without waiting for its data. BREADY and RREADY are high while the response
+order. WVALID of a write rises in a cycle after the one in which its AWVALID
+rises, and it never waits for AWREADY, so a memory may wait for write data before
+it accepts the address. BREADY and RREADY are high while the response
 transmit queue has room.
 
 The completer requires read data interleaving depth 1: once the memory has

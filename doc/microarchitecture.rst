@@ -610,8 +610,8 @@ The head of the request FIFO is issued into the AW or AR output register
 when that register is free and fewer than 32 transactions are outstanding.
 Requests are presented in link order. Each issued transaction takes one of
 32 slots, which records its length and the request tag, and is appended to
-the list of its direction and ID. A write's data leaves only after its
-address has been accepted, with WLAST set on beat ``AWLEN + 1`` counted from
+the list of its direction and ID. A write's data can leave from the
+cycle its address is presented, without waiting for AWREADY, with WLAST set on beat ``AWLEN + 1`` counted from
 a FIFO of the issued write lengths.
 
 B and R responses are captured into two-entry buffers, so BREADY and RREADY

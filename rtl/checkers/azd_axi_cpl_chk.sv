@@ -78,6 +78,7 @@ module azd_axi_cpl_chk (
 
   // model of the port: accepted writes awaiting data, and transactions per ID
   int aw_beats[$];
+  bit aw_held;
   int w_beat;
   int writes_open[64];
   int reads_open[64];
@@ -88,6 +89,7 @@ module azd_axi_cpl_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aw_beats.delete();
+      aw_held <= 0;
       w_beat <= 0;
       outstanding <= 0;
       read_busy <= 0;
@@ -97,7 +99,9 @@ module azd_axi_cpl_chk (
         reads_open[i]  <= 0;
       end
     end else begin
-      if (awvalid && awready) aw_beats.push_back(int'(awlen) + 1);
+      // an address counts from the cycle it is first presented
+      if (awvalid && !aw_held) aw_beats.push_back(int'(awlen) + 1);
+      aw_held <= awvalid && !awready;
       if (wvalid && wready && aw_beats.size() > 0) begin
         if (wlast) begin
           void'(aw_beats.pop_front());
@@ -119,7 +123,7 @@ module azd_axi_cpl_chk (
     end
   end
 
-  // write data follows an accepted address, WLAST on beat AWLEN + 1
+  // write data follows a presented address, WLAST on beat AWLEN + 1
   a_w_after_aw :
   assert property (wvalid |-> aw_beats.size() > 0);
 

@@ -1216,6 +1216,7 @@ module azd_core (
           .cpl_room(pb_room[0]),
           .cpl_req_words(cpl_req_words),
           .lm_peer_reset(lm_peer_reset),
+          .lm_epoch(lm_epoch),
           .m_axi_awvalid(m_axi_awvalid),
           .m_axi_awready(m_axi_awready),
           .m_axi_awid(m_axi_awid),

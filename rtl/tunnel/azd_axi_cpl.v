@@ -16,6 +16,7 @@ module azd_axi_cpl (
     cpl_room,
     cpl_req_words,
     lm_peer_reset,
+    lm_epoch,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -140,6 +141,7 @@ module azd_axi_cpl (
   output wire cpl_room;
   output wire [CNT_W-1:0] cpl_req_words;
   input wire lm_peer_reset;
+  input wire [AZD_HDR_EPOCH_W-1:0] lm_epoch;
   output reg m_axi_awvalid;
   input wire m_axi_awready;
   output reg [ID_W-1:0] m_axi_awid;
@@ -224,6 +226,7 @@ module azd_axi_cpl (
 
   // parser: a header and address, or one write data beat, per cycle
   reg cp_in_data;
+  reg cp_drop;
   reg [LEN_W:0] cp_beats_left;
   reg [RQ_PTR_W:0] rq_count;
   reg [WF_PTR_W:0] wf_count;
@@ -233,9 +236,14 @@ module azd_axi_cpl (
   wire cp_take_hdr = !cp_in_data && (cp_avail >= 5'd2) &&
       (rq_count < RQ_DEPTH[RQ_PTR_W:0]) && !lm_peer_reset;
   wire cp_take_beat = cp_in_data && (cp_avail >= BEAT_WORDS[N_W-1:0]) &&
-      (wf_count < WF_DEPTH[WF_PTR_W:0]) &&
+      (cp_drop || (wf_count < WF_DEPTH[WF_PTR_W:0])) &&
       !lm_peer_reset;
   wire cp_hdr_write = cp_hdr[HDR_WRITE];
+
+  // a request meant for an earlier epoch of this side is read and dropped, data beats included
+  wire cp_hdr_stale = (cp_hdr[AZD_HDR_EPOCH_LO+:AZD_HDR_EPOCH_W] != lm_epoch);
+  wire cp_push_hdr = cp_take_hdr && !cp_hdr_stale;
+  wire cp_push_beat = cp_take_beat && !cp_drop;
   wire cp_beat_last = (cp_beats_left == 1);
 
   assign cp_pop = cp_take_hdr ? 5'd2 : (cp_take_beat ? BEAT_WORDS[N_W-1:0] : 5'd0);
@@ -243,12 +251,15 @@ module azd_axi_cpl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cp_in_data <= 1'b0;
+      cp_drop <= 1'b0;
       cp_beats_left <= {LEN_W + 1{1'b0}};
     end else if (lm_peer_reset) begin
       cp_in_data <= 1'b0;
+      cp_drop <= 1'b0;
       cp_beats_left <= {LEN_W + 1{1'b0}};
     end else if (cp_take_hdr) begin
       cp_in_data <= cp_hdr_write;
+      cp_drop <= cp_hdr_stale;
       cp_beats_left <= {1'b0, cp_hdr[HDR_LEN+:LEN_W]} + 1'b1;
     end else if (cp_take_beat) begin
       cp_in_data <= !cp_beat_last;
@@ -299,14 +310,14 @@ module azd_axi_cpl (
       rq_wr <= {RQ_PTR_W{1'b0}};
       rq_count <= {RQ_PTR_W + 1{1'b0}};
     end else begin
-      if (cp_take_hdr) rq_wr <= rq_wr + 1'b1;
+      if (cp_push_hdr) rq_wr <= rq_wr + 1'b1;
       if (is_go) rq_rd <= rq_rd + 1'b1;
-      rq_count <= rq_count + {{RQ_PTR_W{1'b0}}, cp_take_hdr} - {{RQ_PTR_W{1'b0}}, is_go};
+      rq_count <= rq_count + {{RQ_PTR_W{1'b0}}, cp_push_hdr} - {{RQ_PTR_W{1'b0}}, is_go};
     end
   end
 
   always @(posedge clk) begin
-    if (cp_take_hdr) rq_mem[rq_wr] <= rq_new;
+    if (cp_push_hdr) rq_mem[rq_wr] <= rq_new;
   end
 
   // address channels
@@ -382,14 +393,14 @@ module azd_axi_cpl (
       wf_wr <= {WF_PTR_W{1'b0}};
       wf_count <= {WF_PTR_W + 1{1'b0}};
     end else begin
-      if (cp_take_beat) wf_wr <= wf_wr + 1'b1;
+      if (cp_push_beat) wf_wr <= wf_wr + 1'b1;
       if (wf_pop) wf_rd <= wf_rd + 1'b1;
-      wf_count <= wf_count + {{WF_PTR_W{1'b0}}, cp_take_beat} - {{WF_PTR_W{1'b0}}, wf_pop};
+      wf_count <= wf_count + {{WF_PTR_W{1'b0}}, cp_push_beat} - {{WF_PTR_W{1'b0}}, wf_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (cp_take_beat) wf_mem[wf_wr] <= wf_new;
+    if (cp_push_beat) wf_mem[wf_wr] <= wf_new;
   end
 
   // lengths of issued writes whose data is not all sent, in issue order
@@ -397,15 +408,14 @@ module azd_axi_cpl (
   reg [SLOT_W-1:0] wl_rd;
   reg [SLOT_W-1:0] wl_wr;
   reg [OUT_W-1:0] wl_count;
-  reg [OUT_W-1:0] wl_accepted;
   reg [OUT_W-1:0] wl_zero;
   reg [LEN_W-1:0] wl_beat;
 
-  // data of a write leaves after its address has been accepted; after a new epoch the writes
-  // already issued are finished with empty strobes
+  // data of a write may leave once its address is issued, so a memory that waits for WVALID before
+  // AWREADY never deadlocks; after a new epoch the writes already issued finish with empty strobes
   wire wl_head_len_last = (wl_beat == wl_mem[wl_rd]);
   wire wd_zero = (wl_zero != 0);
-  wire wd_ready = (wl_accepted != 0) && (wd_zero || (wf_count != 0));
+  wire wd_ready = (wl_count != 0) && (wd_zero || (wf_count != 0));
   wire wd_load = (!m_axi_wvalid || m_axi_wready) && wd_ready && !lm_peer_reset;
   wire wd_done = wd_load && wl_head_len_last;
   assign wf_pop = wd_load && !wd_zero;
@@ -419,7 +429,6 @@ module azd_axi_cpl (
       wl_rd <= {SLOT_W{1'b0}};
       wl_wr <= {SLOT_W{1'b0}};
       wl_count <= {OUT_W{1'b0}};
-      wl_accepted <= {OUT_W{1'b0}};
       wl_zero <= {OUT_W{1'b0}};
       wl_beat <= {LEN_W{1'b0}};
     end else begin
@@ -435,8 +444,6 @@ module azd_axi_cpl (
       if (is_aw) wl_wr <= wl_wr + 1'b1;
       if (wd_done) wl_rd <= wl_rd + 1'b1;
       wl_count <= wl_count + {{SLOT_W{1'b0}}, is_aw} - {{SLOT_W{1'b0}}, wd_done};
-      wl_accepted <= wl_accepted + {{SLOT_W{1'b0}}, m_axi_awvalid && m_axi_awready} -
-          {{SLOT_W{1'b0}}, wd_done};
       if (wd_load) wl_beat <= wl_head_len_last ? {LEN_W{1'b0}} : wl_beat + 1'b1;
       if (lm_peer_reset) wl_zero <= wl_count;
       else if (wd_done && wd_zero) wl_zero <= wl_zero - 1'b1;

@@ -54,6 +54,7 @@ module tb;
       .cpl_room(cpl_room),
       .cpl_req_words(cpl_req_words),
       .lm_peer_reset(peer_reset),
+      .lm_epoch(3'd0),
       .m_axi_awvalid(awvalid),
       .m_axi_awready(awready),
       .m_axi_awid(awid),
