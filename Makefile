@@ -43,7 +43,7 @@ model:
 SOAK_CYCLES ?= 500000
 soak:
 	@python3 -c "import sys; sys.path.insert(0, 'scripts'); import run_tests as r; \
-	  ok, log = r.compile_bench('top', r.ROOT / 'dv' / 'tb', $(JOBS)); sys.exit(0 if ok else 1)"
+	  ok, log = r.compile_bench('top', r.ROOT / 'dv' / 'tb' / 'tb.f', $(JOBS)); sys.exit(0 if ok else 1)"
 	@$(BUILD)/test/top/Vtb +test=top_soak +tunnel +seed=1 +soak=$(SOAK_CYCLES) +timeout=5000000 \
 	  +make_target=soak | tee $(BUILD)/test/top/soak.log | grep -E "FIGURE|TEST|scoreboard"
 	@grep -q "TEST PASSED" $(BUILD)/test/top/soak.log

@@ -364,7 +364,7 @@ retry_resets: a survivor that learnt    the survivor flushes before the link    
 of the new epoch after link-up          comes up (an assumption on the link
 expected its old numbers and misplaced  manager)
 the first beats of the new epoch
-retry_tx_pipe: a read in flight during  a restart empties the queue together   retry_restart
+retry_tx_pipe: a read in flight during  a restart empties the queue together    retry_restart
 a restart was queued into the new       with the read in flight
 replay
 unit test: the survivor took the        the offset is taken a cycle after the   retry_peer_reset
