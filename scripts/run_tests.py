@@ -90,7 +90,10 @@ def main():
     passed = failed = known_failed = known_passed = 0
     compile_jobs = max(1, opts.jobs // max(1, min(len(selected), opts.jobs)))
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        builds = {b[0]: pool.submit(compile_bench, b[0], b[1], compile_jobs) for b in selected}
+        # the two top-level benches are most of the compile time, so they get more jobs
+        builds = {b[0]: pool.submit(compile_bench, b[0], b[1],
+                                    max(compile_jobs, opts.jobs // 2) if b[0].startswith("top") else compile_jobs)
+                  for b in selected}
         runs = []
         for name, _, list_file in selected:
             ok, log = builds[name].result()

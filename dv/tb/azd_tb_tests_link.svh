@@ -5,8 +5,12 @@ localparam int LoopHeld = 12;
 localparam int LoopCalendarLag = 8;
 localparam int LoopCalendarLoss = 12;
 
+// C2C: 206 beats in the out-of-band loop as built plus 8 held past the gate
+localparam int C2cHeadroomRows = 214;
+
 function automatic int headroom_rows(int unack);
   int window;
+  if (BUILD == AZD_BUILD_C2C) return C2cHeadroomRows;
   window = (unack < 8 ? 8 : unack) + LoopCalendarLag;
   return LoopHeld + LoopCalendarLoss + (window > LoopCycles ? window : LoopCycles);
 endfunction
