@@ -71,8 +71,10 @@ module azd_lane_gen
     for (int j = 0; j < AZD_CAL_PER_WORD; j++)
     word[AZD_CW_CAL_HI-j] = calendar[AZD_CAL_PER_WORD*chunk+j];
     chunk = (chunk + 1) % AZD_CAL_WORDS;
+    // bit 8 is flipped, above the sequence fold, which a monitor that has not seen the beat's
+    // number takes from the word itself
     word[AZD_CW_CRC_HI:AZD_CW_CRC_LO] = crc24_word(accumulator, crc_field_zero(word)) ^
-        24'(fault == 2);
+        (24'(fault == 2) << 8);
     accumulator = AZD_CRC24_INIT;
     words.push_back(word);
     word_ctrl.push_back(1);

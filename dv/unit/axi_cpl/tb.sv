@@ -123,6 +123,9 @@ module tb;
   bit [511:0] ref_memory[longint unsigned];
   req_t sent[$];
   req_t aw_seen[$];
+  req_t aw_pres[$];
+  req_t w_done[$];
+  bit aw_hold;
   req_t ar_seen[$];
   longint unsigned rsp_words[$];
   bit [511:0] w_data[$];
@@ -280,6 +283,9 @@ module tb;
   int   w_beat;
   always @(posedge clk) begin
     if (rst_n) begin
+      // write data may arrive once its address is presented, before AWREADY
+      if (awvalid && !aw_hold) aw_pres.push_back('{write: 1, id: awid, len: awlen, addr: awaddr, tag: 0});
+      aw_hold <= awvalid && !awready;
       if (awvalid && awready) begin
         aw_seen.push_back('{write: 1, id: awid, len: awlen, addr: awaddr, tag: 0});
         if (awsize != 3'd6 || awburst != 2'b01) fail("AW attributes not carried");
@@ -291,17 +297,23 @@ module tb;
       if (wvalid && wready) begin
         req_t head;
         bit [511:0] old;
-        if (aw_seen.size() == 0) fail("W before AW");
-        head = aw_seen[0];
+        if (aw_pres.size() == 0) fail("W before AW");
+        head = aw_pres[0];
         old  = line(head.addr + 64 * w_beat);
         for (int i = 0; i < 64; i++) if (wstrb[i]) old[8*i+:8] = wdata[8*i+:8];
         memory[head.addr+64*w_beat] = old;
         if (wlast != (w_beat == head.len)) fail("WLAST misplaced");
         if (w_beat == head.len) begin
-          b_queue.push_back(head);
-          void'(aw_seen.pop_front());
+          w_done.push_back(head);
+          void'(aw_pres.pop_front());
           w_beat = 0;
         end else w_beat++;
+      end
+      // the response waits for both the last data beat and the address handshake
+      if (w_done.size() > 0 && aw_seen.size() > 0) begin
+        b_queue.push_back(w_done[0]);
+        void'(w_done.pop_front());
+        void'(aw_seen.pop_front());
       end
       if (bvalid && bready) bvalid <= 0;
       if ((!bvalid || bready) && b_queue.size() > 0) begin

@@ -165,8 +165,8 @@ a weakness, with its reason.
   doc/link_format.rst. The far receiver takes them as CRC24 errors and
   replays, and no test delivered a wrong byte, but the transmit monitors
   flag them. `top_second_lane_fail`, `top_widen_after_repair`,
-  `top_eight_failures`, `top_retrain_skew32`, `top_link_fail_axi_2` and the
-  `top_fault_mix` seeds that meet a retrain fail for this reason alone.
+  `top_eight_failures`, `top_retrain_skew32`, `top_link_fail_axi` (seeds 1
+  and 2) and all eight `top_fault_mix` seeds fail for this reason alone.
 - One channel of 64-byte packets alone delivers 0.41 packets per cycle
   against 0.85 (`top_single_channel_64`), while the transmit path alone takes
   one per cycle in the `tx_sched` bench (tx_single64). The limit lies
@@ -191,6 +191,10 @@ a weakness, with its reason.
   under interleaved long packets one error flags about as many packets as
   there are channels with a packet open (about 1,300 flagged packets for 27
   errors in `top_c2c_errors`).
+- The parse bench's `parse_c2c_peer` fails: a C2C packet cut by a link drop
+  is delivered flagged with 798 of its 1054 bytes where the bench expects it
+  whole. It appeared when the sequence fold and the C2C commit rules were
+  joined and has not been analysed.
 - The C2C flow-control loop as built is 412 cycles against its budget of
   380, because the handshake of the pool states into `fc_clk` adds up to 12
   periods. POOL_THRESH.XOFF follows the loop as built (298). The pool peak
