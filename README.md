@@ -92,18 +92,18 @@ payload delivered at egress, the lower of the two directions.
 | --- | --- | --- | --- |
 | D2D, uniform 64 to 1518-byte packets, all channels at XON | 96.1% | 92% | `make test` (top_rate_uniform) |
 | D2D, 64-byte packets, all channels | 88.9% | 85% | `make test` (top_rate_64) |
-| D2D, 64-byte packets, one slice (reported) | 45.7% | none | `make test` (top_rate_one_slice) |
-| D2D, 1518-byte packets, six sinks stalled (reported) | 96.6% | none | `make test` (top_rate_1518) |
+| D2D, 64-byte packets, one slice (reported) | 52.2% | none | `make test` (top_rate_one_slice) |
+| D2D, 1518-byte packets, six sinks stalled (reported) | 96.7% | none | `make test` (top_rate_1518) |
 | one channel of 1518-byte packets alone | 91.2% | 90% | `make test` (top_single_channel) |
 | one channel of 64-byte packets alone, packets per cycle | 0.41 | 0.85 | `make test` (top_single_channel_64) |
-| goodput at 1e-6 errors per bit per lane, two 50,000-cycle windows | 92.1% of error-free | 80% | `make test` (top_error_soak) |
+| goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 90.6% of error-free | 80% | `make test` (top_error_soak) |
 | goodput at 1e-6 errors per bit per lane, 506,056 cycles, error bursts and retimer skips | 89.2% of error-free | 80% | `make soak` (top_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
-| tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle | 0.973 | 0.90 | `make test` (top_axi_rate_write) |
+| tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle | 0.980 | 0.90 | `make test` (top_axi_rate_write) |
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle | 0.941 | 0.90 | `make test` (top_axi_rate_read) |
 | tunnel beside full packet load on every channel, W and R beats per cycle (reported) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
-| doorbell wait under BurstMax load on all 64 packet channels, words after the message slot takes it | 75 | BurstMax/8 + 48 = 80 | `make test` (top_msg_latency) |
-| D2D flow-control loop, 32 blocks of skew both ways | 172 to 174 cycles | 176 used for the thresholds | `make test` (top_fc_loop) |
+| doorbell wait under BurstMax load on all 64 packet channels, words after the message slot takes it | 68 | BurstMax/8 + 48 = 80 | `make test` (top_msg_latency) |
+| rows gained by a slice after its XOFF commit, 32 blocks of skew both ways | 169 rows in 182 cycles | headroom 200 rows | `make test` (top_fc_loop) |
 | C2C, uniform 64 to 1518-byte packets | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
 | C2C, 64-byte packets | 88.9% | 85% | `make test` (top_c2c_rate_64) |
 | C2C, out-of-band part of the flow-control loop, worst of 80 changes | 327 cycles | none | `make test` (oob_fc bench, oob_loop_b) |
@@ -172,7 +172,7 @@ a weakness, with its reason.
   one per cycle in the `tx_sched` bench (tx_single64). The limit lies
   elsewhere in the top-level path and has not been found.
 - A doorbell waits behind the rest of the burst being sent and up to 48 words
-  that the packer already holds, BurstMax/8 + 48 words in all (75 measured),
+  that the packer already holds, BurstMax/8 + 48 words in all (68 measured),
   against the one BurstMax of the requirement.
 - The completer requires read data interleaving depth 1 from the memory on
   `m_axi`, because a read response leaves on the link as one packet.
