@@ -77,7 +77,9 @@ A covering test marked as not yet written is in the plan of
      - loss, wrong data
      - Only a changed reset epoch is a peer reset, and both sides exchange
        their next expected numbers after every bring-up.
-     - top_eight_failures (not yet written), top_reset_side
+     - top_eight_failures with tunnel traffic (no SLVERR, nothing lost; it
+       fails on a transmit CRC24 around the retrain, listed in the README),
+       top_reset_side, top_peer_reset_axi
    * - R8
      - C2C, a bit error in the second burst word of a packet interleaved with
        another channel. 192 bytes of an unknown channel were dropped, and the
@@ -112,7 +114,7 @@ A covering test marked as not yet written is in the plan of
      - The attempt count and both timeouts freeze while a lane is unhealthy
        or a map change is pending. Healthy lanes are never relocked by a
        degrade.
-     - top_lane_stuck, top_lane_stuck_replay (not yet written)
+     - top_lane_stuck, top_lane_stuck_replay with tunnel traffic
    * - R12
      - One bit error turns an idle word's type bits into the skip code. The
        receiver dropped it and the lane slipped a word.
