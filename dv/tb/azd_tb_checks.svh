@@ -4,12 +4,26 @@ logic [AZD_CHANNELS-1:0] sched_xon[2];
 logic pk_valid[2];
 logic [AZD_BEAT_W-1:0] pk_data[2];
 logic [AZD_BEAT_WORDS-1:0] pk_ctrl[2];
+// flow-control loop and retry window, read by the link measurement tests; the numbering and
+// acknowledge signals stay zero in C2C
+logic [AZD_SLICES-1:0] fc_pool_off[2];
+logic beat_numbered[2];
+logic [AZD_SEQ_W-1:0] beat_seq[2];
+logic [AZD_SEQ_W-1:0] commit_seq[2];
+logic [AZD_SEQ_W-1:0] tx_acked[2];
+logic [AZD_SEQ_W-1:0] tx_next[2];
+logic [AZD_POOL_ROW_W:0] pool_xoff[2];
+logic [7:0] unack_limit[2];
 // the C2C file list sets the define, since Verilator resolves hierarchical names in unbuilt branches too
 `ifdef AZD_TB_C2C
 `include "azd_tb_paths_c2c.svh"
 `else
 `include "azd_tb_paths.svh"
 `endif
+assign pool_xoff[0] = side_a.u_dut.u_core.reg_pool_xoff;
+assign pool_xoff[1] = side_b.u_dut.u_core.reg_pool_xoff;
+assign fc_pool_off[0] = side_a.u_dut.u_core.u_fc.fc_pool_off;
+assign fc_pool_off[1] = side_b.u_dut.u_core.u_fc.fc_pool_off;
 
 azd_beat_dec #(
     .CHECK_FIELDS(0),

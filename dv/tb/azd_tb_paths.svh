@@ -14,16 +14,6 @@ assign pk_ctrl[0] = side_a.u_dut.u_core.pk_beat_ctrl;
 assign pk_ctrl[1] = side_b.u_dut.u_core.pk_beat_ctrl;
 
 // flow-control loop and retry window, read by the link measurement tests
-logic [AZD_SLICES-1:0] fc_pool_off[2];
-logic beat_numbered[2];
-logic [AZD_SEQ_W-1:0] beat_seq[2];
-logic [AZD_SEQ_W-1:0] commit_seq[2];
-logic [AZD_SEQ_W-1:0] tx_acked[2];
-logic [AZD_SEQ_W-1:0] tx_next[2];
-logic [AZD_POOL_ROW_W:0] pool_xoff[2];
-logic [7:0] unack_limit[2];
-assign fc_pool_off[0] = side_a.u_dut.u_core.u_fc.fc_pool_off;
-assign fc_pool_off[1] = side_b.u_dut.u_core.u_fc.fc_pool_off;
 assign beat_numbered[0] = side_a.u_dut.u_core.map_tx_adv & ~side_a.u_dut.u_core.rt_beat_link;
 assign beat_numbered[1] = side_b.u_dut.u_core.map_tx_adv & ~side_b.u_dut.u_core.rt_beat_link;
 assign beat_seq[0] = side_a.u_dut.u_core.rt_beat_seq;
@@ -34,7 +24,5 @@ assign tx_acked[0] = side_a.u_dut.u_core.g_retry.u_retry_tx.rt_ack;
 assign tx_acked[1] = side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ack;
 assign tx_next[0] = side_a.u_dut.u_core.g_retry.u_retry_tx.rt_ns;
 assign tx_next[1] = side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ns;
-assign pool_xoff[0] = side_a.u_dut.u_core.reg_pool_xoff;
-assign pool_xoff[1] = side_b.u_dut.u_core.reg_pool_xoff;
 assign unack_limit[0] = side_a.u_dut.u_core.reg_unack_limit;
 assign unack_limit[1] = side_b.u_dut.u_core.reg_unack_limit;

@@ -14,18 +14,6 @@ assign pk_ctrl[0] = side_a.u_dut.u_core.pk_beat_ctrl;
 assign pk_ctrl[1] = side_b.u_dut.u_core.pk_beat_ctrl;
 
 // the link measurement signals; C2C has no numbering or acknowledge, so those stay zero
-logic [AZD_SLICES-1:0] fc_pool_off[2];
-logic beat_numbered[2];
-logic [AZD_SEQ_W-1:0] beat_seq[2];
-logic [AZD_SEQ_W-1:0] commit_seq[2];
-logic [AZD_SEQ_W-1:0] tx_acked[2];
-logic [AZD_SEQ_W-1:0] tx_next[2];
-logic [AZD_POOL_ROW_W:0] pool_xoff[2];
-logic [7:0] unack_limit[2];
-assign fc_pool_off[0] = side_a.u_dut.u_core.u_fc.fc_pool_off;
-assign fc_pool_off[1] = side_b.u_dut.u_core.u_fc.fc_pool_off;
-assign pool_xoff[0] = side_a.u_dut.u_core.reg_pool_xoff;
-assign pool_xoff[1] = side_b.u_dut.u_core.reg_pool_xoff;
 assign beat_numbered = '{2{1'b0}};
 assign beat_seq = '{2{'0}};
 assign commit_seq = '{2{'0}};
