@@ -1,3 +1,6 @@
+# one model class per adapter, compiled file by file
+dv/tb/azd_tb.vlt
+--output-groups 0
 -Irtl/include
 -Idv/tb
 -f rtl/d2d.f

@@ -1,5 +1,8 @@
 -GBUILD=1
 +define+AZD_TB_C2C
+# one model class per adapter, compiled file by file
+dv/tb/azd_tb.vlt
+--output-groups 0
 -Irtl/include
 -Idv/tb
 -f rtl/c2c.f
