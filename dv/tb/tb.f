@@ -29,6 +29,10 @@ rtl/checkers/azd_axi_req_chk.sv
 rtl/checkers/azd_proto_rxbuf_chk.sv
 rtl/checkers/azd_axi_cpl_chk.sv
 rtl/checkers/azd_msg_chk.sv
+# checkers of the link-layer units, bound to every instance
+-f dv/tb/azd_tb_bind.f
+rtl/checkers/azd_retry_tx_chk.sv
+rtl/checkers/azd_retry_rx_chk.sv
 dv/tb/azd_tb_pkg.sv
 dv/tb/azd_ref_pkg.sv
 dv/tb/azd_phy_model.sv

@@ -29,6 +29,8 @@ rtl/checkers/azd_rx_rowpool_chk.sv
 rtl/checkers/azd_oob_fc_rx_chk.sv
 rtl/checkers/azd_oob_fc_tx_chk.sv
 rtl/checkers/azd_sync_handshake_chk.sv
+# checkers of the link-layer units, bound to every instance
+-f dv/tb/azd_tb_bind.f
 dv/tb/azd_tb_pkg.sv
 dv/tb/azd_ref_pkg.sv
 dv/tb/azd_phy_model.sv
