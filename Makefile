@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 RTL_INC := -Irtl/include
 BUILDS := d2d c2c
 
-.PHONY: all ci lint elab test mutants model clean soak
+.PHONY: all ci lint elab test mutants model clean soak coverage
 
 all: lint elab test
 
@@ -55,8 +55,13 @@ clean:
 mutants:
 	@python3 scripts/mutants.py run --jobs $(JOBS)
 
+# line and branch coverage of rtl/ over every test list, and the cover points of the test plan
+COVERAGE_TARGET ?= 90
+coverage:
+	@python3 scripts/run_tests.py --coverage --target $(COVERAGE_TARGET) --jobs $(JOBS)
+
 # the continuous-integration set, as named in the README; test runs last so its summary closes the log
-ci: lint elab mutants test
+ci: lint elab mutants coverage test
 
 # synthesis and layout on ASAP7 through the OpenROAD flow ($(FLOW_HOME)), outside the per-landing set
 SYN_TOP ?= azd_d2d_top

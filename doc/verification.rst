@@ -333,6 +333,25 @@ The coverage run requires each of these to be hit:
 * every counter counting and saturating, and every interrupt source firing;
 * in C2C, each rule of the error recovery acting once.
 
+``make coverage`` builds every bench with Verilator line, branch and user
+coverage in ``build/cov``, runs each test list, merges the data with
+``verilator_coverage`` and reports line and branch coverage of every file
+under ``rtl/`` and in total. The testbench and the bound checkers are not
+measured. Every exclusion is kept in ``dv/coverage.vlt`` with its reason.
+The cover points are cover properties of ``azd_tb_cover``, which is bound
+into the top-level testbench and watches the transmitted link beats, the
+lane PHY models, the transmit lane monitors, the AXI requester ports and the
+APB reads of each side. Their counts are read from the merged data, because
+``get_coverage()`` returns 0 in Verilator. A counter counts when an APB read
+returns it nonzero, and an interrupt source fires when a read of INT_STATUS
+returns its bit set. The run fails when line or branch coverage in total is
+below 90% or a cover point is never hit.
+
+Some points have no cover property yet, because they are seen only inside
+the design: a stale REPLAY_START, every calendar chunk lost once, the share
+limit acting, a request waiting for its reservation, counter saturation
+(reached only in the ``regs`` bench) and the C2C error recovery rules.
+
 Targets
 -------
 

@@ -11,12 +11,15 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
+COVERAGE = ROOT / "build" / "cov"
 VERILATOR = [
     "verilator", "--binary", "--assert", "--timing", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "-CFLAGS", "-O1", "--top-module", "tb",
 ]
+# line and branch coverage of the RTL, and the cover properties; exclusions are in dv/coverage.vlt
+COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
 def benches(selected):
@@ -45,19 +48,23 @@ def read_runs(list_file):
     return runs
 
 
-def compile_bench(name, flist, jobs):
-    out = BUILD / name
+def compile_bench(name, flist, jobs, build=BUILD, coverage=False):
+    out = build / name
     out.mkdir(parents=True, exist_ok=True)
-    cmd = VERILATOR + ["-j", str(jobs), "-f", str(flist), "-Mdir", str(out)]
+    cmd = VERILATOR + ["-j", str(jobs)]
+    cmd += COVERAGE_OPTIONS if coverage else []
+    cmd += ["-f", str(flist), "-Mdir", str(out)]
     log = out / "compile.log"
     with log.open("w") as handle:
         code = subprocess.call(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     return code == 0, log
 
 
-def run_one(name, test, args, timeout):
-    exe = BUILD / name / "Vtb"
-    log = BUILD / name / f"{test}.log"
+def run_one(name, test, args, timeout, build=BUILD, coverage=False):
+    exe = build / name / "Vtb"
+    log = build / name / f"{test}.log"
+    if coverage:
+        args = args + [f"+verilator+coverage+file+{build / name / test}.dat"]
     start = time.time()
     try:
         with log.open("w") as handle:
@@ -74,12 +81,94 @@ def run_one(name, test, args, timeout):
     return passed, reason, log, time.time() - start
 
 
+def read_points(data_file):
+    """Each point of a verilator_coverage data file as a dict of its fields and its count."""
+    points = []
+    for line in data_file.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        text, _, count = line[3:].rpartition("' ")
+        fields = dict(item.split("\x02", 1) for item in text.split("\x01") if "\x02" in item)
+        points.append((fields, int(count)))
+    return points
+
+
+def span(text):
+    lines = set()
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        if first:
+            lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def coverage_report(data_files, target):
+    """Merge the runs, then report line and branch coverage of rtl/ per file and the cover points."""
+    merged = COVERAGE / "coverage.dat"
+    code = subprocess.call(["verilator_coverage", "--write", str(merged)] + [str(f) for f in data_files],
+                           cwd=ROOT)
+    if code != 0 or not merged.exists():
+        print("FAIL coverage: verilator_coverage could not merge the data")
+        return False
+    lines, branches, covers, unit_covers = {}, {}, {}, {}
+    for fields, count in read_points(merged):
+        source, kind = fields.get("f", ""), fields.get("t", "")
+        if kind == "line" and source.startswith("rtl/"):
+            for number in span(fields.get("S", fields.get("l", ""))):
+                key = (source, number)
+                lines[key] = lines.get(key, False) or count > 0
+        elif kind == "branch" and source.startswith("rtl/"):
+            key = (source, fields.get("l"), fields.get("n"), fields.get("o"))
+            branches[key] = branches.get(key, False) or count > 0
+        elif kind == "user" and source.endswith("azd_tb_cover.sv"):
+            key = f"{fields.get('h', '')}.{fields.get('o', '')}"
+            covers[key] = covers.get(key, 0) + count
+        elif kind == "user" and source.startswith("rtl/checkers/"):
+            key = f"{source.split('/')[-1]}:{fields.get('o', '')}"
+            unit_covers[key] = unit_covers.get(key, 0) + count
+    units = sorted({key[0] for key in lines} | {key[0] for key in branches})
+    if not units:
+        print("FAIL coverage: no RTL coverage points in the data")
+        return False
+
+    def ratio(table, unit=None):
+        keys = [k for k in table if unit is None or k[0] == unit]
+        hit = sum(1 for k in keys if table[k])
+        return hit, len(keys), 100.0 * hit / len(keys) if keys else 100.0
+
+    report = [f"{'unit':44} {'lines':>16} {'branches':>16}"]
+    for unit in units + [None]:
+        lh, lt, lp = ratio(lines, unit)
+        bh, bt, bp = ratio(branches, unit)
+        report.append(f"{unit or 'total':44} {lh:6}/{lt:<6} {lp:5.1f}% {bh:6}/{bt:<6} {bp:5.1f}%")
+    missed = sorted(k for k, n in covers.items() if n == 0)
+    report.append(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
+    report += [f"cover point not hit: {k}" for k in missed]
+    unit_missed = sorted(k for k, n in unit_covers.items() if n == 0)
+    report.append(f"checker cover properties, not judged: {len(unit_covers) - len(unit_missed)} "
+                  f"of {len(unit_covers)} hit")
+    report += [f"checker cover property not hit: {k}" for k in unit_missed]
+    (COVERAGE / "report.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+    total_lines, total_branches = ratio(lines)[2], ratio(branches)[2]
+    ok = total_lines >= target and total_branches >= target and covers and not missed
+    if not covers:
+        print("no cover points in the data, the top-level benches did not run")
+    print(f"{'PASS' if ok else 'FAIL'} coverage: lines {total_lines:.1f}%, branches "
+          f"{total_branches:.1f}%, target {target:.0f}%, {len(missed)} cover points not hit")
+    return ok
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage into build/cov, run, merge and report")
+    parser.add_argument("--target", type=float, default=90.0, help="line and branch target in percent")
     parser.add_argument("bench", nargs="*", help="bench names to run (default all)")
     opts = parser.parse_args()
+    build = COVERAGE if opts.coverage else BUILD
 
     selected = benches(opts.bench)
     if not selected:
@@ -92,7 +181,8 @@ def main():
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         # the two top-level benches are most of the compile time, so they get more jobs
         builds = {b[0]: pool.submit(compile_bench, b[0], b[1],
-                                    max(compile_jobs, opts.jobs // 2) if b[0].startswith("top") else compile_jobs)
+                                    max(compile_jobs, opts.jobs // 2) if b[0].startswith("top") else compile_jobs,
+                                    build, opts.coverage)
                   for b in selected}
         runs = []
         for name, _, list_file in selected:
@@ -107,8 +197,9 @@ def main():
                 failed += 1
                 continue
             for test, args, known, comment in entries:
+                (build / name / f"{test}.dat").unlink(missing_ok=True)
                 runs.append((name, test, known, comment,
-                             pool.submit(run_one, name, test, args, opts.timeout)))
+                             pool.submit(run_one, name, test, args, opts.timeout, build, opts.coverage)))
         for name, test, known, comment, job in runs:
             ok, reason, log, secs = job.result()
             tag = f"{name}/{test}"
@@ -128,6 +219,12 @@ def main():
     if known_failed or known_passed:
         print(f"known issues: {known_failed} failing as listed, {known_passed} now passing")
     print(f"{passed} passed, {failed} failed")
+    if opts.coverage:
+        data = [COVERAGE / name / f"{test}.dat" for name, test, _, _, _ in runs]
+        for lost in [f for f in data if not f.exists()]:
+            print(f"no coverage data from {lost.relative_to(ROOT)}")
+        if not coverage_report([f for f in data if f.exists()], opts.target):
+            return 1
     return 1 if failed else 0
 
 

@@ -48,3 +48,4 @@ dv/tb/azd_db_model.sv
 dv/tb/azd_oob_model.sv
 dv/tb/azd_tb_side.sv
 dv/tb/tb.sv
+dv/tb/azd_tb_cover.sv

@@ -1,0 +1,317 @@
+module azd_tb_cover
+  import azd_tb_pkg::*;
+#(
+    parameter int BUILD = AZD_BUILD_D2D,
+    parameter int LANES = 16
+);
+
+  localparam bit C2C = BUILD == AZD_BUILD_C2C;
+  localparam int PoolXoff = C2C ? AZD_POOL_XOFF_C2C : AZD_POOL_XOFF_D2D;
+  localparam int ReplayWindow = 1024;
+
+  logic clk;
+  assign clk = tb.clk;
+
+  // link beats of each direction, from the transmit lane monitors
+  logic row_valid[2];
+  logic [AZD_BEAT_W-1:0] row_data[2];
+  logic [AZD_BEAT_WORDS-1:0] row_ctrl[2];
+  assign row_valid[0] = tb.row_ab_valid;
+  assign row_valid[1] = tb.row_ba_valid;
+  assign row_data[0]  = tb.row_ab_data;
+  assign row_data[1]  = tb.row_ba_data;
+  assign row_ctrl[0]  = tb.row_ab_ctrl;
+  assign row_ctrl[1]  = tb.row_ba_ctrl;
+
+  // per-beat word classes
+  logic link_beat[2];
+  logic [3:0] link_type[2];
+  logic [AZD_BEAT_WORDS-1:0] burst_word[2];
+  logic [AZD_BEAT_WORDS-1:0] closing_word[2];
+  logic [AZD_BEAT_WORDS-1:0] eop_word[2];
+  logic [3:0] eop_format[2][AZD_BEAT_WORDS];
+
+  for (genvar d = 0; d < 2; d++) begin : g_dir
+    assign link_beat[d] = row_valid[d] && row_ctrl[d] == '1 &&
+        row_data[d][AZD_CW_KIND_HI:AZD_CW_KIND_LO] == AZD_CW_LINK;
+    assign link_type[d] = row_data[d][AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO];
+    for (genvar i = 0; i < AZD_BEAT_WORDS; i++) begin : g_word
+      logic [2:0] kind;
+      assign kind = row_data[d][64*i+AZD_CW_KIND_LO+:3];
+      assign eop_format[d][i] = row_data[d][64*i+AZD_CW_EOPF_LO+:4];
+      assign burst_word[d][i] = row_valid[d] && !link_beat[d] && row_ctrl[d][i] &&
+          (kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP);
+      assign closing_word[d][i] = row_valid[d] && !link_beat[d] && row_ctrl[d][i] &&
+          eop_format[d][i] != AZD_EOPF_NONE;
+      assign eop_word[d][i] = closing_word[d][i] && eop_format[d][i][AZD_EOPF_EOP];
+    end
+  end
+
+  // message burst opened right after a BurstMax burst closed
+  int open_channel[2];
+  int open_words[2];
+  int closed_words[2];
+  bit msg_behind_max[2];
+  always @(posedge clk)
+    for (int d = 0; d < 2; d++) begin
+      msg_behind_max[d] = 0;
+      if (row_valid[d] && !link_beat[d])
+        for (int i = 0; i < AZD_BEAT_WORDS; i++)
+        if (!row_ctrl[d][i]) open_words[d]++;
+        else if (burst_word[d][i]) begin
+          closed_words[d] = open_channel[d] >= 0 ? open_words[d] : 0;
+          if (int'(row_data[d][64*i+AZD_CW_CHAN_LO+:AZD_CH_W]) == AZD_CH_MSG &&
+              closed_words[d] == tb.dec_ab.burst_max_words)
+            msg_behind_max[d] = 1;
+          open_channel[d] = int'(row_data[d][64*i+AZD_CW_CHAN_LO+:AZD_CH_W]);
+          open_words[d] = 0;
+        end else begin
+          open_channel[d] = -1;
+          open_words[d] = 0;
+        end
+    end
+  initial
+    for (int d = 0; d < 2; d++) begin
+      open_channel[d] = -1;
+      open_words[d] = 0;
+      closed_words[d] = 0;
+      msg_behind_max[d] = 0;
+    end
+
+  // control words and bursts in a beat
+  for (genvar i = 0; i < AZD_BEAT_WORDS; i++) begin : g_position
+    c_control_word :
+    cover property (@(posedge clk)
+        (row_valid[0] && !link_beat[0] && row_ctrl[0][i]) ||
+        (row_valid[1] && !link_beat[1] && row_ctrl[1][i]));
+  end
+
+  c_two_burst_words :
+  cover property (@(posedge clk) $countones(burst_word[0]) >= 2 || $countones(burst_word[1]) >= 2);
+
+  c_three_closes :
+  cover property (@(posedge clk)
+      $countones(closing_word[0]) >= 3 || $countones(closing_word[1]) >= 3);
+
+  // a burst word followed at once by another control word carries a segment of no words
+  c_zero_segment :
+  cover property (@(posedge clk)
+      (burst_word[0][AZD_BEAT_WORDS-2:0] & row_ctrl[0][AZD_BEAT_WORDS-1:1]) != '0 ||
+      (burst_word[1][AZD_BEAT_WORDS-2:0] & row_ctrl[1][AZD_BEAT_WORDS-1:1]) != '0);
+
+  // EOP_Format
+  for (genvar b = 0; b < 8; b++) begin : g_eop_bytes
+    logic hit;
+    always_comb begin
+      hit = 0;
+      for (int d = 0; d < 2; d++)
+      for (int i = 0; i < AZD_BEAT_WORDS; i++)
+      if (eop_word[d][i] && eop_format[d][i][2:0] == 3'(b)) hit = 1;
+    end
+    c_eop_format :
+    cover property (@(posedge clk) hit);
+  end
+
+  logic eop_error;
+  always_comb begin
+    eop_error = 0;
+    for (int d = 0; d < 2; d++)
+    for (int i = 0; i < AZD_BEAT_WORDS; i++)
+    if (closing_word[d][i] && eop_format[d][i] == AZD_EOPF_ERR) eop_error = 1;
+  end
+
+  c_eop_error :
+  cover property (@(posedge clk) eop_error);
+
+  // pools, XOFF and XON
+  for (genvar s = 0; s < 2; s++) begin : g_side
+    for (genvar p = 0; p < AZD_SLICES; p++) begin : g_pool
+      c_pool_xoff :
+      cover property (@(posedge clk) int'(tb.pool_used[s][p]) >= PoolXoff);
+    end
+    logic [AZD_CHANNELS-1:0] xon, xon_last;
+    assign xon = tb.sched_xon[s];
+    always @(posedge clk) xon_last <= xon;
+    c_xon_after_xoff :
+    cover property (@(posedge clk) (xon & ~xon_last) != '0);
+  end
+
+  // lanes: skew and skips
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    c_skip_added :
+    cover property (@(posedge clk) tb.phy_ab.rt_inserted[l] > 0 || tb.phy_ba.rt_inserted[l] > 0);
+    c_skip_dropped :
+    cover property (@(posedge clk) tb.phy_ab.rt_deleted[l] > 0 || tb.phy_ba.rt_deleted[l] > 0);
+  end
+
+  logic skew_zero, skew_max;
+  always_comb begin
+    skew_zero = tb.mon_rx_b.locked[0];
+    skew_max  = 0;
+    for (int l = 0; l < LANES; l++) begin
+      if (tb.phy_ab.skew_blocks[l] != 0 || tb.phy_ba.skew_blocks[l] != 0) skew_zero = 0;
+      if (tb.phy_ab.skew_blocks[l] == 32 || tb.phy_ba.skew_blocks[l] == 32) skew_max = 1;
+    end
+  end
+
+  c_skew_zero :
+  cover property (@(posedge clk) skew_zero);
+  c_skew_32 :
+  cover property (@(posedge clk) skew_max);
+
+  // degrade and retrain, from the map and state each transmitter reports in its diagnostic words
+  logic [1:0] map8, map8_last;
+  logic [1:0] link_state[2];
+  logic [AZD_EPOCH_W-1:0] epoch[2];
+  logic epoch_valid[2];
+  assign map8[0] = tb.mon_ab.map8;
+  assign map8[1] = tb.mon_ba.map8;
+  assign link_state[0] = tb.mon_ab.diag_fields[0][AZD_DIAG_STATE_HI-32:AZD_DIAG_STATE_LO-32];
+  assign link_state[1] = tb.mon_ba.diag_fields[0][AZD_DIAG_STATE_HI-32:AZD_DIAG_STATE_LO-32];
+  assign epoch[0] = tb.mon_ab.diag_fields[0][AZD_DIAG_EPOCH_HI-32:AZD_DIAG_EPOCH_LO-32];
+  assign epoch[1] = tb.mon_ba.diag_fields[0][AZD_DIAG_EPOCH_HI-32:AZD_DIAG_EPOCH_LO-32];
+  assign epoch_valid[0] = tb.mon_ab.diag_fields_valid[0];
+  assign epoch_valid[1] = tb.mon_ba.diag_fields_valid[0];
+
+  longint unsigned replay_cycle[2];
+  logic [AZD_EPOCH_W-1:0] epoch_last[2];
+  bit epoch_seen[2];
+  bit epoch_wrap[2];
+  initial
+    for (int d = 0; d < 2; d++) begin
+      replay_cycle[d] = 0;
+      epoch_seen[d]   = 0;
+      epoch_wrap[d]   = 0;
+    end
+  always @(posedge clk) map8_last <= map8;
+  always @(posedge clk)
+    for (int d = 0; d < 2; d++) begin
+      if (link_beat[d] && link_type[d] == AZD_LTYPE_REPLAY_START) replay_cycle[d] = tb.cycle;
+      epoch_wrap[d] = epoch_valid[d] && epoch_seen[d] && epoch_last[d] == '1 && epoch[d] == '0;
+      if (epoch_valid[d]) begin
+        epoch_last[d] = epoch[d];
+        epoch_seen[d] = 1;
+      end
+    end
+
+  for (genvar d = 0; d < 2; d++) begin : g_link_dir
+    c_degrade :
+    cover property (@(posedge clk) map8[d] && !map8_last[d]);
+    c_retrain_degraded :
+    cover property (@(posedge clk) map8[d] && link_state[d] == AZD_LSTATE_RETRAIN);
+    c_epoch_wrap :
+    cover property (@(posedge clk) epoch_wrap[d]);
+  end
+
+  if (!C2C) begin : g_d2d
+    // link words, replay and sequence numbers
+    for (genvar t = AZD_LTYPE_IDLE; t <= AZD_LTYPE_SEQ_SYNC; t++) begin : g_link_type
+      c_link_type :
+      cover property (@(posedge clk)
+          (link_beat[0] && link_type[0] == 4'(t)) || (link_beat[1] && link_type[1] == 4'(t)));
+    end
+
+    for (genvar d = 0; d < 2; d++) begin : g_dir
+      logic replay_start;
+      logic [AZD_SEQ_W-1:0] in_flight;
+      assign replay_start = link_beat[d] && link_type[d] == AZD_LTYPE_REPLAY_START;
+      assign in_flight = tb.tx_next[d] - tb.tx_acked[d];
+
+      c_replay_mid_burst :
+      cover property (@(posedge clk)
+          replay_start && (d == 0 ? tb.dec_ab.burst_open : tb.dec_ba.burst_open));
+      c_replay_window_full :
+      cover property (@(posedge clk) replay_start && in_flight >= tb.unack_limit[d]);
+      c_degrade_in_replay :
+      cover property (@(posedge clk)
+          map8[d] && !map8_last[d] && replay_cycle[d] != 0 &&
+          tb.cycle - replay_cycle[d] < ReplayWindow);
+
+      logic [AZD_SEQ_W-1:0] seq_last;
+      bit seq_seen;
+      bit seq_wrap;
+      initial seq_seen = 0;
+      always @(posedge clk) begin
+        seq_wrap = tb.beat_numbered[d] && seq_seen && seq_last == '1 && tb.beat_seq[d] == '0;
+        if (tb.beat_numbered[d]) begin
+          seq_last = tb.beat_seq[d];
+          seq_seen = 1;
+        end
+      end
+      c_seq_wrap :
+      cover property (@(posedge clk) seq_wrap);
+    end
+
+    // AXI reads of 256 beats and 32 transactions outstanding at each requester
+    for (genvar s = 0; s < 2; s++) begin : g_axi
+      logic ar_take, aw_take, r_done, b_done, read_256;
+      int outstanding;
+      if (s == 0) begin : g_a
+        assign ar_take = tb.side_a.s_arvalid && tb.side_a.s_arready;
+        assign aw_take = tb.side_a.s_awvalid && tb.side_a.s_awready;
+        assign r_done = tb.side_a.s_rvalid && tb.side_a.s_rready && tb.side_a.s_rlast;
+        assign b_done = tb.side_a.s_bvalid && tb.side_a.s_bready;
+        assign read_256 = ar_take && tb.side_a.s_arlen == 8'hFF;
+      end else begin : g_b
+        assign ar_take = tb.side_b.s_arvalid && tb.side_b.s_arready;
+        assign aw_take = tb.side_b.s_awvalid && tb.side_b.s_awready;
+        assign r_done = tb.side_b.s_rvalid && tb.side_b.s_rready && tb.side_b.s_rlast;
+        assign b_done = tb.side_b.s_bvalid && tb.side_b.s_bready;
+        assign read_256 = ar_take && tb.side_b.s_arlen == 8'hFF;
+      end
+      initial outstanding = 0;
+      always @(posedge clk)
+        if (s == 0 ? !tb.rst_n_a : !tb.rst_n_b) outstanding = 0;
+        else outstanding += int'(ar_take) + int'(aw_take) - int'(r_done) - int'(b_done);
+
+      c_read_256 :
+      cover property (@(posedge clk) read_256);
+      c_outstanding_32 :
+      cover property (@(posedge clk) outstanding >= 32);
+    end
+
+    // doorbells
+    for (genvar d = 0; d < 2; d++) begin : g_msg
+      c_msg_behind_max :
+      cover property (@(posedge clk) msg_behind_max[d]);
+    end
+  end
+
+  // counters counting and interrupt sources firing, from the APB reads of either side
+  logic apb_read[2];
+  logic [AZD_APB_ADDR_W-1:0] apb_addr[2];
+  logic [AZD_APB_DATA_W-1:0] apb_data[2];
+  assign apb_read[0] = tb.side_a.psel && tb.side_a.penable && tb.side_a.pready && !tb.side_a.pwrite;
+  assign apb_read[1] = tb.side_b.psel && tb.side_b.penable && tb.side_b.pready && !tb.side_b.pwrite;
+  assign apb_addr[0] = tb.side_a.paddr;
+  assign apb_addr[1] = tb.side_b.paddr;
+  assign apb_data[0] = tb.side_a.prdata;
+  assign apb_data[1] = tb.side_b.prdata;
+
+  for (genvar n = 0; n < AZD_COUNTERS; n++) begin : g_counter
+    // POOL_GUARD must stay zero, so it has no point
+    if (n != AZD_CNT_POOL_GUARD && !(C2C ?
+        n inside {AZD_CNT_SEQ_GAP, AZD_CNT_REPLAY, AZD_CNT_ACK_TIMEOUT} :
+        n == AZD_CNT_OOB_CRC4)) begin : g_used
+      c_counting :
+      cover property (@(posedge clk)
+          (apb_read[0] && apb_addr[0] == AZD_APB_ADDR_W'(AZD_REG_CNT_BASE + 4 * n) &&
+           apb_data[0] != '0) ||
+          (apb_read[1] && apb_addr[1] == AZD_APB_ADDR_W'(AZD_REG_CNT_BASE + 4 * n) &&
+           apb_data[1] != '0));
+    end
+  end
+
+  for (genvar n = 0; n < AZD_INT_SOURCES; n++) begin : g_interrupt
+    c_firing :
+    cover property (@(posedge clk)
+        (apb_read[0] && apb_addr[0] == AZD_APB_ADDR_W'(AZD_REG_INT_STATUS) && apb_data[0][n]) ||
+        (apb_read[1] && apb_addr[1] == AZD_APB_ADDR_W'(AZD_REG_INT_STATUS) && apb_data[1][n]));
+  end
+
+endmodule
+
+bind tb azd_tb_cover #(
+    .BUILD(BUILD),
+    .LANES(Lanes)
+) u_cover ();
