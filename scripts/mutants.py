@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL mutants into dv/mutants.tsv, or run them against their tests.
 
-draw: candidate lines of the named RTL files are shuffled with shuf (fixed random
-source) and the first control line and the first data line of each file are taken,
-or one of them, alternating, when a file's count is 1.
+draw: the candidate lines of each group of RTL files (comma-separated) are pooled and
+shuffled with shuf (fixed random source), and the first control line and the first
+data line of the group are taken, or one of them, alternating, when its count is 1.
 Each line's fault is the first operator of OPERATORS that applies, rotated by the row
 number so that the operators spread. Rows are only ever appended.
 
@@ -91,21 +91,21 @@ def draw(opts):
     next_id = len(rows) + 1
     new_rows = []
     for spec in opts.files:
-        file, bench, test, count = (spec.split(":") + ["2"])[:4]
-        path = ROOT / file
+        files, bench, test, count = (spec.split(":") + ["2"])[:4]
+        pool = [(file, number, code) for file in files.split(",") for number, code in candidates(ROOT / file)]
         picked = {"control": None, "data": None}
-        for number, code in shuffled(candidates(path), opts.seed + next_id):
+        for file, number, code in shuffled(pool, opts.seed + next_id):
             kind = "control" if CONTROL.search(code) else "data"
             if picked[kind] is None and (file, str(number)) not in used:
-                picked[kind] = (number, code)
+                picked[kind] = (file, number, code)
         kinds = ("control", "data") if count == "2" else (("control",) if next_id % 2 else ("data",))
         for kind in kinds:
             if picked[kind] is None:
                 continue
-            number, code = picked[kind]
+            file, number, code = picked[kind]
             applicable = [op for op in OPERATORS if re.search(op[1], code)]
             name, pattern, repl = applicable[next_id % len(applicable)]
-            old = path.read_text().splitlines()[number - 1]
+            old = (ROOT / file).read_text().splitlines()[number - 1]
             new = re.sub(pattern, repl, old, count=1)
             new_rows.append([f"M{next_id:02d}", file, str(number), kind, name,
                              old.strip(), new.strip(), bench, test, ""])
@@ -200,7 +200,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     d = sub.add_parser("draw")
     d.add_argument("--seed", type=int, default=2026)
-    d.add_argument("files", nargs="+", help="file:bench:test[:count], count 1 or 2")
+    d.add_argument("files", nargs="+", help="file[,file...]:bench:test[:count], count 1 or 2")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--timeout", type=int, default=600)
