@@ -7,12 +7,17 @@ data line of the group are taken, or one of them, alternating, when its count is
 Each line's fault is the first operator of OPERATORS that applies, rotated by the row
 number so that the operators spread. Rows are only ever appended.
 
-run: each row is applied to a copy of the tree under build/mutants/<id> and the row's
-test is compiled and run there. A mutant is killed when the test fails or its cycle
-watchdog fires; a build error or a wall-clock time-out is not a kill. A survivor
-passes only when its last column says "equivalent" and names its proof, or carries
-one of at most two waivers with a reason. A survivor marked "open" is reported as a
-listed known issue until it gets a test or a proof.
+run: each row's test is first compiled and run on the unchanged design, and a row
+whose test does not pass there fails. The row is then applied to a copy of the tree
+under build/mutants/<id> and its test is compiled and run there with the flags of
+scripts/run_tests.py. When the old text is not at the row's line, the unique line of
+the file holding it is used and the run says so; a text that is gone or not unique
+fails the row. A mutant is killed when the test fails or its cycle watchdog fires;
+a build error or a wall-clock time-out is not a kill. A survivor passes only when its
+last column says "equivalent" and names its proof under dv/formal/mutants, which is
+run again and must pass, or carries one of at most two waivers with a reason. A
+survivor marked "open" is reported as a listed known issue until it gets a test or a
+proof.
 """
 
 import argparse
@@ -22,6 +27,9 @@ import re
 import shutil
 import subprocess
 import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+import run_tests  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants.tsv"
@@ -118,81 +126,122 @@ def draw(opts):
     print(f"{len(new_rows)} rows added to {TABLE.relative_to(ROOT)}")
 
 
+def apply(work, file, line, old, new):
+    """Write the fault into the copy; return the line used and a note, or None and the reason."""
+    target = work / file
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(line)
+    note = ""
+    if number > len(lines) or lines[number - 1].strip() != old:
+        # a line that moved is followed only when its text stands exactly once in the file
+        found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+        if len(found) != 1:
+            return None, f"line gone, {len(found)} lines of {file} hold the old text"
+        number = found[0]
+        note = f", line {line} moved to {number}"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new + "\n"
+    target.write_text("".join(lines))
+    return number, note
+
+
+def build_and_run(work, obj, bench, tests, timeout):
+    """Compile bench from work into obj and run each test; return {test: "passed", "failed" or why not}."""
+    found = run_tests.benches([bench])
+    if not found:
+        return {test: f"no bench {bench}" for test in tests}
+    _, flist, list_file = found[0]
+    runs = {name: args for name, args, _, _ in run_tests.read_runs(list_file)}
+    obj.mkdir(parents=True, exist_ok=True)
+    build = subprocess.run(run_tests.VERILATOR + ["-j", "2", "-f", str(flist.relative_to(ROOT)),
+                                                  "-Mdir", str(obj)],
+                           cwd=work, capture_output=True, text=True)
+    results = {}
+    for test in tests:
+        if test not in runs:
+            results[test] = f"test {test} not in {list_file.relative_to(ROOT)}"
+        elif build.returncode != 0:
+            results[test] = "no build"
+        else:
+            try:
+                result = subprocess.run([str(obj / "Vtb")] + runs[test], cwd=work, capture_output=True,
+                                        text=True, timeout=timeout)
+            except subprocess.TimeoutExpired:
+                results[test] = "wall-clock time-out"
+                continue
+            text = result.stdout + result.stderr
+            (obj / f"{test}.log").write_text(text)
+            passed = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+            results[test] = "passed" if passed else "failed"
+    return results
+
+
 def run_row(row, timeout):
-    ident, file, line, _, _, old, new, bench, test, waiver = (row + [""] * 10)[:10]
+    """Return the row's outcome (killed, survived, proved, or why it did not run) and a note."""
+    ident, file, line, _, _, old, new, bench, test, waiver = row
     work = ROOT / "build" / "mutants" / ident
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     for part in ("rtl", "dv", "scripts"):
         shutil.copytree(ROOT / part, work / part)
-    target = work / file
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(line)
-    if number > len(lines) or lines[number - 1].strip() != old:
-        # a line that moved is followed when its text stands exactly once in the file
-        found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
-        if len(found) != 1:
-            return ident, "line gone", waiver
-        number = found[0]
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + new + "\n"
-    target.write_text("".join(lines))
-    folder = "dv/tb" if bench == "top" else f"dv/unit/{bench}"
-    list_file = work / ("dv/tests.txt" if bench == "top" else f"{folder}/tests.txt")
-    args = []
-    for entry in list_file.read_text().splitlines():
-        words = entry.split("#")[0].split()
-        if words and words[0] == test:
-            args = words[1:]
-    build = subprocess.run(["verilator", "--binary", "--assert", "--timing", "-Wno-fatal",
-                            "-Wno-lint", "-Wno-style", "-j", "2", "--top-module", "tb",
-                            "-f", f"{folder}/tb.f", "-Mdir", "obj"],
-                           cwd=work, capture_output=True, text=True)
-    if build.returncode != 0:
-        return ident, "no build", waiver
-    try:
-        result = subprocess.run(["obj/Vtb"] + args, cwd=work, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return ident, "wall-clock time-out", waiver
-    text = result.stdout + result.stderr
-    killed = result.returncode != 0 or "TEST FAILED" in text or "TEST PASSED" not in text
-    return ident, "killed" if killed else "survived", waiver
+    number, note = apply(work, file, line, old, new)
+    if number is None:
+        return note, ""
+    outcome = build_and_run(work, work / "obj", bench, [test], timeout)[test]
+    if outcome != "passed":
+        return ("killed" if outcome == "failed" else outcome), note
+    proof = re.search(r"dv/formal/mutants/\S+\.sby", waiver)
+    if not (waiver.startswith("equivalent") and proof):
+        return "survived", note
+    # a claimed equivalence holds only while its proof passes on the current files
+    result = subprocess.run(["sby", "-f", "--prefix", str(work / "proof"), proof.group(0)], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+        return "survived, its proof did not pass", note
+    return "proved", note
 
 
 def run(opts):
-    rows = read_table()
+    rows = [(r + [""] * 10)[:10] for r in read_table()]
     if opts.only:
         rows = [r for r in rows if r[0] in opts.only]
     if not rows:
         print("no mutants in the table")
         print("0 passed, 1 failed")
         return 1
-    bad = 0
-    waived = 0
-    known = 0
+    counts = {"ok": 0, "waived": 0, "known": 0, "bad": 0}
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        for ident, status, waiver in pool.map(lambda r: run_row(r, opts.timeout), rows):
-            if status == "killed":
-                print(f"{ident} killed")
-            elif status == "survived" and waiver.startswith("equivalent"):
-                print(f"{ident} survived, {waiver}")
+        # a test that fails on the unchanged design would count every fault as killed
+        wanted = {}
+        for row in rows:
+            wanted.setdefault(row[7], set()).add(row[8])
+        base = dict(zip(wanted, pool.map(
+            lambda b: build_and_run(ROOT, ROOT / "build" / "mutants" / f"base-{b}", b, sorted(wanted[b]),
+                                    opts.timeout), wanted)))
+        todo = [r for r in rows if base[r[7]][r[8]] == "passed"]
+        for row in rows:
+            if row not in todo:
+                counts["bad"] += 1
+                print(f"{row[0]} not run, {row[8]} on the unchanged design: {base[row[7]][row[8]]}")
+        for row, (status, note) in zip(todo, pool.map(lambda r: run_row(r, opts.timeout), todo)):
+            ident, waiver = row[0], row[9]
+            if status in ("killed", "proved"):
+                kind = "ok"
             elif status == "survived" and waiver.startswith("open"):
-                known += 1
-                print(f"{ident} survived, listed as a known issue, {waiver}")
-            elif status == "survived" and waiver:
-                waived += 1
-                print(f"{ident} survived, {waiver}")
+                kind = "known"
+            elif status == "survived" and waiver and not waiver.startswith("equivalent"):
+                kind = "waived"
             else:
-                bad += 1
-                print(f"{ident} {status}")
-    if waived > 2:
-        print(f"{waived} waivers, at most two are allowed")
-        bad += 1
-    print(f"mutants: {len(rows) - bad - waived - known} killed or proved equivalent, {waived} waived, "
-          f"{known} open and listed, {bad} not killed")
-    return 1 if bad else 0
+                kind = "bad"
+            counts[kind] += 1
+            print(f"{ident} {status}{note}" + (f", {waiver}" if status != "killed" and waiver else ""))
+    if counts["waived"] > 2:
+        print(f"{counts['waived']} waivers, at most two are allowed")
+        counts["bad"] += 1
+    print(f"mutants: {counts['ok']} killed or proved equivalent, {counts['waived']} waived, "
+          f"{counts['known']} open and listed, {counts['bad']} not killed")
+    return 1 if counts["bad"] else 0
 
 
 def main():

@@ -13,8 +13,13 @@ rows = [line.split("\t") for line in pathlib.Path("dv/mutants.tsv").read_text().
 file, number, old, new = next((r[1], int(r[2]), r[5], r[6]) for r in rows if r[0] == ident)
 path = pathlib.Path(file)
 lines = path.read_text().splitlines(keepends=True)
-if lines[number - 1].strip() != old:
-    sys.exit(f"{ident}: line {number} of {file} no longer reads: {old}")
+if number > len(lines) or lines[number - 1].strip() != old:
+    # a moved line is followed only when its text stands exactly once in the file
+    found = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+    if len(found) != 1:
+        sys.exit(f"{ident}: {len(found)} lines of {file} read: {old}")
+    print(f"{ident}: line {number} of {file} moved to {found[0]}")
+    number = found[0]
 lines[number - 1] = lines[number - 1].replace(old, new)
 text = re.sub(rf"^module {path.stem}\b", f"module {path.stem}_mut", "".join(lines), count=1, flags=re.M)
 out.mkdir(parents=True, exist_ok=True)
