@@ -22,9 +22,11 @@ proof.
 
 import argparse
 import concurrent.futures as cf
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -195,9 +197,16 @@ def run_row(row, timeout):
     if not (waiver.startswith("equivalent") and proof):
         return "survived", note
     # a claimed equivalence holds only while its proof passes on the current files
-    result = subprocess.run(["sby", "-f", "--prefix", str(work / "proof"), proof.group(0)], cwd=ROOT,
-                            capture_output=True, text=True)
-    if result.returncode != 0 or "DONE (PASS" not in result.stdout:
+    proc = subprocess.Popen(["sby", "-f", "--prefix", str(work / "proof"), proof.group(0)], cwd=ROOT,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
+    try:
+        text = proc.communicate(timeout=timeout)[0]
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.wait()
+        return "survived, its proof timed out", note
+    if proc.returncode != 0 or "DONE (PASS" not in text:
         return "survived, its proof did not pass", note
     return "proved", note
 
@@ -252,7 +261,7 @@ def main():
     d.add_argument("files", nargs="+", help="file[,file...]:bench:test[:count], count 1 or 2")
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
-    r.add_argument("--timeout", type=int, default=600)
+    r.add_argument("--timeout", type=int, default=600, help="seconds for each test and each proof")
     r.add_argument("only", nargs="*")
     opts = parser.parse_args()
     return draw(opts) if opts.command == "draw" else run(opts)

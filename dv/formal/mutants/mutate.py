@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Write the mutated copy of one row of dv/mutants.tsv, with its module renamed <name>_mut.
 
-Run from the repository root (or a copy of its rtl/ and dv/mutants.tsv): mutate.py <id> <out-dir>
+Run from the repository root (or a copy of its rtl/ and dv/mutants.tsv): mutate.py <id> <out-dir> [keep]
+With keep, the module keeps its name, so that a parent can be read around it.
 """
 
 import pathlib
@@ -21,6 +22,8 @@ if number > len(lines) or lines[number - 1].strip() != old:
     print(f"{ident}: line {number} of {file} moved to {found[0]}")
     number = found[0]
 lines[number - 1] = lines[number - 1].replace(old, new)
-text = re.sub(rf"^module {path.stem}\b", f"module {path.stem}_mut", "".join(lines), count=1, flags=re.M)
+text = "".join(lines)
+name = path.stem if sys.argv[3:] == ["keep"] else f"{path.stem}_mut"
+text = re.sub(rf"^module {path.stem}\b", f"module {name}", text, count=1, flags=re.M)
 out.mkdir(parents=True, exist_ok=True)
-(out / f"{path.stem}_mut.v").write_text(text)
+(out / f"{name}.v").write_text(text)
