@@ -5,7 +5,6 @@ module azd_oob_fc_tx_chk (
     input logic [5:0] oft_period,
     input logic oft_sync,
     input logic [63:0] oft_snap,
-    input logic oft_snap_v,
     input logic fc_tx_data,
     input logic fc_tx_sync
 );
@@ -23,7 +22,7 @@ module azd_oob_fc_tx_chk (
   // a core in reset offers only XOFF
   a_core_reset_off :
   assert property (@(posedge fc_clk) disable iff (!oft_fc_rst_n)
-      !oft_core_up |=> oft_snap == 64'd0 && !oft_snap_v);
+      !oft_core_up |-> oft_snap == 64'd0);
 
   // pins are quiet while the domain is in reset
   a_reset_quiet :
@@ -38,7 +37,6 @@ bind azd_oob_fc_tx azd_oob_fc_tx_chk u_oob_fc_tx_chk (
     .oft_period(oft_period),
     .oft_sync(oft_sync),
     .oft_snap(oft_snap),
-    .oft_snap_v(oft_snap_v),
     .fc_tx_data(fc_tx_data),
     .fc_tx_sync(fc_tx_sync)
 );

@@ -64,40 +64,29 @@ module azd_oob_fc_tx (
       .q(oft_core_up)
   );
 
-  // core states into fc_clk, refreshed as fast as the handshake turns
-  wire oft_snap_ready;
-  wire oft_snap_valid;
-  wire [ENTRIES-1:0] oft_snap_data;
+  // core states into fc_clk
+  // Each state passes its own synchronizer, from a core flip-flop so that no glitch is sampled,
+  // rather than a handshake that holds a new snapshot back for up to 12 fc_clk periods. The states
+  // are independent XON bits and the CRC4 covers the bits as sent, so a skew of one period between
+  // two of them is harmless.
+  reg  [ENTRIES-1:0] oft_cal_q;
+  wire [ENTRIES-1:0] oft_cal_fc;
 
-  azd_sync_handshake #(
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) oft_cal_q <= {ENTRIES{1'b0}};
+    else oft_cal_q <= oft_cal;
+  end
+
+  azd_sync #(
       .WIDTH(ENTRIES)
-  ) u_snap_hs (
-      .src_clk  (clk),
-      .src_rst_n(rst_n),
-      .src_valid(1'b1),
-      .src_ready(oft_snap_ready),
-      .src_data (oft_cal),
-      .dst_clk  (fc_clk),
-      .dst_rst_n(oft_fc_rst_n),
-      .dst_valid(oft_snap_valid),
-      .dst_data (oft_snap_data)
+  ) u_cal_sync (
+      .clk(fc_clk),
+      .rst_n(oft_fc_rst_n),
+      .d(oft_cal_q),
+      .q(oft_cal_fc)
   );
 
-  reg [ENTRIES-1:0] oft_snap;
-  reg oft_snap_v;
-
-  always @(posedge fc_clk or negedge oft_fc_rst_n) begin
-    if (!oft_fc_rst_n) begin
-      oft_snap   <= {ENTRIES{1'b0}};
-      oft_snap_v <= 1'b0;
-    end else if (!oft_core_up) begin
-      oft_snap   <= {ENTRIES{1'b0}};
-      oft_snap_v <= 1'b0;
-    end else if (oft_snap_valid) begin
-      oft_snap   <= oft_snap_data;
-      oft_snap_v <= 1'b1;
-    end
-  end
+  wire [ENTRIES-1:0] oft_snap = oft_cal_fc & {ENTRIES{oft_core_up}};
 
   // round: entries 2k and 2k + 1 in period k, then the crc4 in periods 32 and 33
   reg [CNT_W-1:0] oft_period;
@@ -107,8 +96,7 @@ module azd_oob_fc_tx (
   reg oft_odd;
   reg oft_sync;
   wire oft_start = (oft_period == {CNT_W{1'b0}});
-  wire [ENTRIES-1:0] oft_bits = oft_start ? (oft_snap & {ENTRIES{oft_snap_v && oft_core_up}}) :
-      oft_round;
+  wire [ENTRIES-1:0] oft_bits = oft_start ? oft_snap : oft_round;
   wire oft_in_crc = (oft_period >= CRC_PERIOD);
   wire [3:0] oft_crc_now = oft_start ? CRC4_INIT : oft_crc;
 
@@ -176,10 +164,5 @@ module azd_oob_fc_tx (
       .clk_in (fc_clk),
       .clk_out(fc_tx_clk)
   );
-
-  // the source of the handshake offers a new snapshot whenever it is free
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire oft_unused = oft_snap_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -319,9 +319,9 @@ module tb;
     $display("loop latency, core value to far core: worst %0.1f ns, %0d core cycles",
              worst_latency, int'(worst_latency / 2.7778 + 0.999));
     $display("round end to the core: worst %0.1f ns", worst_handover);
-    // the specification allows 12 fc_clk periods to the round start, a round's wait, the round
+    // the specification allows 3 fc_clk periods to the round start, a round's wait, the round
     // itself and the crossing, at the slowest drifted period
-    if (worst_latency > (12 + 2 * PERIODS + 3) * 11.145 + 8 * 2.78)
+    if (worst_latency > (3 + 2 * PERIODS + 3) * 11.145 + 8 * 2.78)
       fail("loop latency beyond the specified bound");
   endtask
 
