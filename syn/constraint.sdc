@@ -35,14 +35,37 @@ if {[llength [get_ports -quiet fc_clk]] > 0} {
   create_generated_clock -name fc_tx_clk -source [get_ports fc_clk] \
     -divide_by 1 [get_ports fc_tx_clk]
 
-  # Every signal between these domains passes an azd_sync chain or the data
-  # register of an azd_sync_handshake, whose request is synchronized. The data
-  # register holds still from before its request rises until the destination
-  # has captured it, at least two destination clocks later, so the data paths
-  # only need to arrive within those two clocks, which the placement of the
-  # small wrappers gives without a constraint of their own.
-  set_clock_groups -asynchronous -group core_clk -group {fc_clk fc_tx_clk} \
-    -group fc_rx_clk
+  # Every signal between the core and an out-of-band domain passes an azd_sync
+  # chain or the data register of an azd_sync_handshake. Hold checks across
+  # them mean nothing and are dropped. Setup is bounded by a maximum delay
+  # without clock latency on each crossing instead, so that no bus is left
+  # free to wander. The two out-of-band domains share no path.
+  set core_group [get_clocks core_clk]
+  set fc_tx_group [get_clocks {fc_clk fc_tx_clk}]
+  set fc_rx_group [get_clocks fc_rx_clk]
+  set_clock_groups -asynchronous -group $fc_tx_group -group $fc_rx_group
+  set_false_path -hold -from $core_group -to [concat $fc_tx_group $fc_rx_group]
+  set_false_path -hold -from [concat $fc_tx_group $fc_rx_group] -to $core_group
+
+  # Core states into fc_clk, one synchronizer per state, and the core reset
+  # into its fc_clk synchronizer. The states are taken as independent bits,
+  # which holds only while they reach their synchronizers within one fc_clk
+  # period of each other, so the bus is held to one core period.
+  set_max_delay -ignore_clock_latency -from $core_group -to $fc_tx_group \
+    $clk_period
+
+  # Result handshake from fc_rx_clk: the data register and the request are
+  # launched by the same edge, and the data is captured two core clocks after
+  # the request is synchronized. One core period keeps the data ahead of the
+  # request with margin. The receive-domain reset into its core synchronizer
+  # is bounded the same way.
+  set_max_delay -ignore_clock_latency -from $fc_rx_group -to $core_group \
+    $clk_period
+
+  # Handshake acknowledge back into fc_rx_clk, a single synchronized bit,
+  # bounded so that the handshake turns within its documented time.
+  set_max_delay -ignore_clock_latency -from $core_group -to $fc_rx_group \
+    $clk_period
 
   # FC_DATA and FC_SYNC change after an FC_CLK edge and are sampled on the
   # next one. The board may skew them against FC_CLK by 250 ps and the far
@@ -65,7 +88,7 @@ if {[llength [get_ports -quiet fc_clk]] > 0} {
 
   # Domain resets are released through their own reset synchronizers. The
   # receive-domain reset is also sampled by a synchronizer on the core clock,
-  # which the clock groups above cover.
+  # which the maximum delay from fc_rx_clk above covers.
   set_input_delay -max $io_max -clock fc_clk [get_ports fc_rst_n]
   set_input_delay -min $in_min -clock fc_clk [get_ports fc_rst_n]
   set_input_delay -max $io_max -clock fc_rx_clk [get_ports fc_rx_rst_n]
