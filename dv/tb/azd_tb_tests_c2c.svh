@@ -824,12 +824,91 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     finish_test();
   endtask
 
+  // flow-control loop: slice 0 of side b fills with its sinks stalled while side a sends to slice 0
+  // alone, several times so that the XOFF meets the calendar round at different points
+  localparam int C2cLoopBudget = 380;
+
+  task automatic test_c2c_fc_loop();
+    bit [AZD_PKT_CHANNELS-1:0] stalled;
+    bit [AZD_PKT_CHANNELS-1:0] slice0;
+    longint unsigned start;
+    longint unsigned xoff_at;
+    longint unsigned gate_at;
+    longint unsigned last_row_at;
+    int rows_at_xoff;
+    int rows_max;
+    int loop_max = 0;
+    int gate_max = 0;
+    int rows_gained_max = 0;
+    c2c_start();
+    c2c_link_up();
+    reg_write(1, AZD_REG_SHARE_LIMIT, 32'h3FF);
+    slice0 = '0;
+    for (int c = 0; c < AZD_PKT_CHANNELS; c += 2) slice0[c] = 1;
+    feeder_stop = 0;
+    fork
+      feed(0, 1518, 1518, 1, '0, 4);
+      feed(1, 64, 1518, 0, '0, 4);
+    join_none
+    for (int episode = 0; episode < 4; episode++) begin
+      repeat ($urandom_range(1, 4 * RoundPeriods * 4)) @(posedge clk);
+      stall_channels(1, slice0);
+      start = cycle;
+      while (!fc_pool_off[1][0]) begin
+        @(posedge clk);
+        if (cycle - start > 100000) fail_now("slice 0 of side b never turned XOFF");
+      end
+      xoff_at = cycle;
+      rows_at_xoff = int'(pool_used[1][0]);
+      while ((sched_xon[0][AZD_PKT_CHANNELS-1:0] & slice0) != '0) begin
+        @(posedge clk);
+        if (cycle - xoff_at > 4000) fail_now("the XOFF of slice 0 never reached side a");
+      end
+      gate_at = cycle;
+      rows_max = rows_at_xoff;
+      last_row_at = xoff_at;
+      repeat (3000) begin
+        @(posedge clk);
+        if (int'(pool_used[1][0]) > rows_max) begin
+          rows_max = int'(pool_used[1][0]);
+          last_row_at = cycle;
+        end
+      end
+      if (!fc_pool_off[1][0]) fail_now("slice 0 of side b left XOFF with its sinks stalled");
+      $display("loop episode %0d: pool XOFF to the last channel gated %0d cycles, to the last row %0d cycles, %0d rows gained",
+               episode, gate_at - xoff_at, last_row_at - xoff_at, rows_max - rows_at_xoff);
+      if (int'(gate_at - xoff_at) > gate_max) gate_max = int'(gate_at - xoff_at);
+      if (int'(last_row_at - xoff_at) > loop_max) loop_max = int'(last_row_at - xoff_at);
+      if (rows_max - rows_at_xoff > rows_gained_max) rows_gained_max = rows_max - rows_at_xoff;
+      stall_channels(1, '0);
+      start = cycle;
+      while (fc_pool_off[1][0]) begin
+        @(posedge clk);
+        if (cycle - start > 100000) fail_now("slice 0 of side b never returned to XON");
+      end
+    end
+    feeder_stop = 1;
+    $display(
+        "FIGURE C2C flow-control loop: at most %0d cycles from the pool reaching POOL_THRESH.XOFF to the last row gained and %0d cycles to the last channel gated at the far side, at most %0d rows gained against the headroom of %0d, 4 episodes, %s, measured by make %s (top_c2c_fc_loop)",
+        loop_max, gate_max, rows_gained_max, AZD_POOL_ROWS - AZD_POOL_XOFF_C2C, fc_conditions(),
+        make_target);
+    if (loop_max > C2cLoopBudget)
+      check_fail($sformatf("loop of %0d cycles exceeds the budget of %0d", loop_max, C2cLoopBudget));
+    if (rows_gained_max > AZD_POOL_ROWS - AZD_POOL_XOFF_C2C)
+      check_fail($sformatf("%0d rows gained past the threshold, headroom %0d", rows_gained_max,
+                           AZD_POOL_ROWS - AZD_POOL_XOFF_C2C));
+    c2c_drain(400000);
+    expect_oob_clean();
+    c2c_finish();
+  endtask
+
   // test selection within the C2C build
   initial begin
     if (!(selected("selftest_oob") || selected("top_c2c_smoke") || selected("top_c2c_rate_uniform") || selected("top_c2c_rate_64") ||
           selected("top_c2c_errors") || selected("top_c2c_channel_repeat") ||
           selected("top_c2c_oob_faults") || selected("top_c2c_reset_domains") ||
-          selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail")))
+          selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail") ||
+          selected("top_c2c_fc_loop")))
       fail_now($sformatf("unknown test %s for the C2C build", test_name));
   end
 
@@ -843,6 +922,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
   initial if (selected("top_c2c_reset_domains")) test_c2c_reset_domains();
   initial if (selected("top_c2c_sink_stall")) test_c2c_sink_stall();
   initial if (selected("top_c2c_lane_fail")) test_c2c_lane_fail();
+  initial if (selected("top_c2c_fc_loop")) test_c2c_fc_loop();
 
 end
 `endif
