@@ -411,10 +411,11 @@ Rounds follow each other without gaps. The CRC4 is defined in
 :doc:`link_format`.
 
 The transmitter takes the 64 states of a round from the core at the start of
-its period 0 and keeps them for the whole round. The core's states reach the
-``fc_clk`` domain through a handshake, so the states sent are at most 12
-``fc_clk`` periods older than the start of the round. While the core is in
-reset every state sent is XOFF. While ``fc_clk`` is in reset FC_DATA and
+its period 0 and keeps them for the whole round. Each of the core's states
+reaches the ``fc_clk`` domain through its own synchronizer, so the states sent
+are at most 3 ``fc_clk`` periods older than the start of the round. Two
+states that change in the same core cycle can therefore be sent in different
+rounds. While the core is in reset every state sent is XOFF. While ``fc_clk`` is in reset FC_DATA and
 FC_SYNC are 0, and the first round after the reset starts with the first
 period after it.
 

@@ -1,5 +1,4 @@
 module azd_oob_fc_tx (
-    clk,
     rst_n,
     oft_cal,
     fc_clk,
@@ -20,7 +19,6 @@ module azd_oob_fc_tx (
   localparam [CNT_W-1:0] CRC_PERIOD = CRC_I[CNT_W-1:0];
   localparam [3:0] CRC4_INIT = 4'hF;
 
-  input wire clk;
   input wire rst_n;
   input wire [ENTRIES-1:0] oft_cal;
   input wire fc_clk;
@@ -65,24 +63,18 @@ module azd_oob_fc_tx (
   );
 
   // core states into fc_clk
-  // Each state passes its own synchronizer, from a core flip-flop so that no glitch is sampled,
-  // rather than a handshake that holds a new snapshot back for up to 12 fc_clk periods. The states
-  // are independent XON bits and the CRC4 covers the bits as sent, so a skew of one period between
-  // two of them is harmless.
-  reg  [ENTRIES-1:0] oft_cal_q;
+  // Each state passes its own synchronizer rather than a handshake that holds a new snapshot back
+  // for up to 12 fc_clk periods. The states are independent XON bits and the CRC4 covers the bits
+  // as sent, so a skew of one period between two of them is harmless. oft_cal must come straight
+  // from core flip-flops (the calendar register of azd_fc), so that no glitch is sampled.
   wire [ENTRIES-1:0] oft_cal_fc;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) oft_cal_q <= {ENTRIES{1'b0}};
-    else oft_cal_q <= oft_cal;
-  end
 
   azd_sync #(
       .WIDTH(ENTRIES)
   ) u_cal_sync (
       .clk(fc_clk),
       .rst_n(oft_fc_rst_n),
-      .d(oft_cal_q),
+      .d(oft_cal),
       .q(oft_cal_fc)
   );
 

@@ -124,7 +124,6 @@ module azd_c2c_top (
   );
 
   azd_oob_fc_tx u_oob_fc_tx (
-      .clk(clk),
       .rst_n(oob_rst_n),
       .oft_cal(oft_cal),
       .fc_clk(fc_clk),

@@ -55,7 +55,6 @@ module tb;
   wire loop_fail;
 
   azd_oob_fc_tx u_tx (
-      .clk(clk),
       .rst_n(rst_n),
       .oft_cal(oft_cal),
       .fc_clk(fc_clk),
