@@ -338,6 +338,9 @@ word covers the data before and after them. A link word of type REPLAY_START
 that passes its CRC24 restarts the accumulation, and the next burst or idle
 word covers only the data after it. Both ends also restart at link-up,
 except the C2C transmitter, whose accumulation runs on from its reset. The
+D2D transmitter restarts with the first beat it sends after link-up and not
+while the link is down, so the numbered beat that was planned before a drop
+and is sent after it carries the running accumulation. The
 receiver starts a new accumulation after every burst or idle word whether or
 not it passed.
 

@@ -226,11 +226,22 @@ module azd_ctrl_stamp (
     else if (map_tx_adv) st_valid_s1 <= 1'b1;
   end
 
+  // the link was down since the last beat was taken
+  reg st_link_down_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) st_link_down_q <= 1'b1;
+    else if (!lm_link_up) st_link_down_q <= 1'b1;
+    else if (map_tx_adv) st_link_down_q <= 1'b0;
+  end
+
   always @(posedge clk) begin
     if (map_tx_adv) begin
+      // restart with the first beat after link-up, not while the link is down, because the
+      // numbered beat planned before a drop is still sent and continues the accumulation.
       // c2c has no link beat to mark a restart; while its link is down the scheduler is held at
       // XOFF and idle words follow the bursts in flight, so the accumulation simply runs on
-      st_restart_s1 <= (BUILD != AZD_BUILD_C2C) && ~lm_link_up;
+      st_restart_s1 <= (BUILD != AZD_BUILD_C2C) && lm_link_up && st_link_down_q;
       st_data_s1 <= st_fill;
       st_ctrl_s1 <= rt_beat_ctrl;
       st_seg_s1 <= st_burst | st_idle;

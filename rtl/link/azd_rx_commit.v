@@ -502,8 +502,10 @@ module azd_rx_commit (
     end
   end
 
+  // a peer reset flushes the entry of the link drop before it, so it names every channel itself
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) cm_taint <= {AZD_PKT_CHANNELS{1'b0}};
+    else if ((C2C != 0) && lm_peer_reset) cm_taint <= {AZD_PKT_CHANNELS{1'b1}};
     else if (cm_emit) cm_taint <= cm_taint_nxt;
   end
 

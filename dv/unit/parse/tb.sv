@@ -274,6 +274,15 @@ module parse_env #(
       pkt_err[ch]   = ($urandom_range(0, 49) == 0);
       pkt_bytes[ch].delete();
       for (int i = 0; i < len; i++) pkt_bytes[ch].push_back($urandom_range(0, 255));
+      if ($test$plusargs("debug"))
+        $display(
+            "%0t: new packet ch %0d %0d bytes err %0d abs %0d",
+            $time,
+            ch,
+            len,
+            pkt_err[ch],
+            next_abs
+        );
       packets_sent++;
     end
     if (pkt_left[ch] >= 8 * (BURST_MAX + BURST_MIN)) nbytes = 8 * BURST_MAX;
@@ -344,6 +353,13 @@ module parse_env #(
     return t;
   endfunction
 
+  // c2c has no link beats: while its link is down the scheduler is held at XOFF and the packer
+  // closes the bursts in flight and sends idle words
+  function automatic txbeat_t idle_beat();
+    while (word_q.size() < WORDS) push_idle();
+    return next_beat(1);
+  endfunction
+
   function automatic txbeat_t link_beat(logic [3:0] ltype, logic [7:0] seq);
     txbeat_t t;
     logic [7:0] id = $urandom_range(0, 255);
@@ -374,6 +390,8 @@ module parse_env #(
   wire_beat_t stamp_expect[$];
   int tx_chunk = 0;
   logic [23:0] tx_acc = INIT;
+  bit tx_down_seen = 1;
+  int down_numbered = 0;
   bit tx_open = 0;
   logic [6:0] tx_open_ch = 0;
 
@@ -385,8 +403,10 @@ module parse_env #(
     s.link  = t.link;
     s.abs   = t.abs;
     s.epoch = t.epoch;
-    // the c2c transmitter runs its accumulation on across link changes
-    if (!link_up && !C2C) tx_acc = INIT;
+    // d2d restarts with the first beat after link-up, and the c2c transmitter runs its
+    // accumulation on across link changes
+    if (link_up && tx_down_seen && !C2C) tx_acc = INIT;
+    if (link_up) tx_down_seen = 0;
     for (int i = 0; i < WORDS; i++) begin
       logic [63:0] w = t.data[64*i+:64];
       if (!t.ctrl[i]) begin
@@ -430,6 +450,8 @@ module parse_env #(
   bit replay_start_due = 0;
   int commit_abs = 0;
   int link_up_count = 0;
+  // the retry transmitter plans a cycle ahead, so a numbered beat can follow a link drop
+  bit plan_up = 0;
   bit stop_new = 0;
   int replays = 0;
   // peer reset: 5 numbered beats paused until the commit stage settles, 6 beats sent again
@@ -438,7 +460,7 @@ module parse_env #(
   int peer_phase = 0;
 
   function automatic txbeat_t choose_beat();
-    if (link_up_count < 12 || peer_phase == 5) return link_beat(L_IDLE, 8'h00);
+    if (!plan_up || (peer_phase == 5 && !C2C)) return C2C ? idle_beat() : link_beat(L_IDLE, 8'h00);
     if (replay_start_due) begin
       replay_start_due = 0;
       replay_from = commit_abs;
@@ -669,16 +691,32 @@ module parse_env #(
   int three_seg_beats = 0, zero_len_segs = 0, aborts = 0, rollbacks = 0, guards = 0;
   int peer_aborts = 0, partial_closed = 0, bursts_cut = 0, new_packets = 0;
 
+  // c2c: a link drop closes every open packet with the flag and flags the next packet to end on
+  // every packet channel, since whole packets can be lost while the link is down
+  bit flag_next[CHANNELS];
+  bit link_dropped = 0;
+  int drop_flagged = 0;
+
   function automatic void deliver_packet(int ch, packet_t p);
     packets_got++;
+    if ($test$plusargs("debug"))
+      $display("%0t: ch %0d packet %0d bytes err %0d", $time, ch, p.bytes.size(), p.err);
     if (peer_aborts > 0) new_packets++;
     if (!C2C || (err_rate == 0 && guard_rate == 0)) begin
       packet_t want;
       if (expect_packets[ch].size() == 0) fail($sformatf("ch %0d: packet nobody sent", ch));
       want = expect_packets[ch].pop_front();
+      if (C2C && flag_next[ch]) begin
+        flag_next[ch] = 0;
+        drop_flagged++;
+        if (!p.err)
+          fail($sformatf("ch %0d: first packet after the link drop without the flag", ch));
+        want.err = 1;
+      end
       // an end of packet with error carries no byte count, so its last word counts whole
       if (want.err)
-        while (want.bytes.size() % 8 != 0) want.bytes.push_back(p.bytes[want.bytes.size()]);
+        while (want.bytes.size() % 8 != 0 && p.bytes.size() > want.bytes.size())
+        want.bytes.push_back(p.bytes[want.bytes.size()]);
       if (want.bytes != p.bytes || want.err != p.err)
         fail($sformatf(
              "ch %0d: packet of %0d bytes err %0d, sent %0d bytes err %0d",
@@ -719,24 +757,36 @@ module parse_env #(
     end
   endfunction
 
+  // an open packet cut by a link drop is a prefix of the one sent, whole words
+  function automatic void check_cut(int ch, string cause);
+    packet_t want = (expect_packets[ch].size() != 0) ? expect_packets[ch][0] : building[ch];
+    int n = rx_pkt[ch].bytes.size();
+    if (n > (want.bytes.size() + 7) / 8 * 8)
+      fail($sformatf(
+           "ch %0d: %0d bytes of a packet of %0d cut by the %s", ch, n, want.bytes.size(), cause));
+    for (int i = 0; i < n && i < want.bytes.size(); i++)
+    if (rx_pkt[ch].bytes[i] != want.bytes[i])
+      fail($sformatf("ch %0d: packet cut by the %s differs at byte %0d", ch, cause, i));
+    partial_closed++;
+  endfunction
+
+  function automatic void close_cut_packets();
+    for (int ch = 0; ch < CHANNELS; ch++) begin
+      if (got_open[ch]) bursts_cut++;
+      if (rx_pkt_open[ch]) check_cut(ch, "link drop");
+      rx_pkt_open[ch] = 0;
+      rx_pkt[ch].bytes.delete();
+      got_open[ch] = 0;
+      got_burst[ch].words.delete();
+    end
+  endfunction
+
   // a peer reset loses every uncommitted burst, and a packet cut short must be a prefix of the one
   // sent (its last word whole, as the byte count never arrived)
   function automatic void close_old_epoch();
     for (int ch = 0; ch < CHANNELS; ch++) begin
       if (got_open[ch]) bursts_cut++;
-      if (rx_pkt_open[ch]) begin
-        packet_t want = (expect_packets[ch].size() != 0) ? expect_packets[ch][0] : building[ch];
-        int n = rx_pkt[ch].bytes.size();
-        if (n > (want.bytes.size() + 7) / 8 * 8)
-          fail(
-              $sformatf(
-              "ch %0d: %0d bytes of a packet of %0d cut by the peer reset", ch, n, want.bytes.size()
-              ));
-        for (int i = 0; i < n && i < want.bytes.size(); i++)
-        if (rx_pkt[ch].bytes[i] != want.bytes[i])
-          fail($sformatf("ch %0d: packet cut by the peer reset differs at byte %0d", ch, i));
-        partial_closed++;
-      end
+      if (rx_pkt_open[ch]) check_cut(ch, "peer reset");
       rx_pkt_open[ch] = 0;
       rx_pkt[ch].bytes.delete();
       got_open[ch] = 0;
@@ -856,8 +906,10 @@ module parse_env #(
   logic [7:0] peer_offset = 8'd0;
   int epoch_base = 0;
 
-  function automatic bit partly_committed();
-    for (int ch = 0; ch < CHANNELS; ch++) if (got_open[ch] && rx_pkt_open[ch]) return 1;
+  // a burst open at the commit point, with at most the given words of it committed
+  function automatic bit partly_committed(int words = 32);
+    for (int ch = 0; ch < CHANNELS; ch++)
+    if (got_open[ch] && rx_pkt_open[ch] && got_burst[ch].words.size() <= words) return 1;
     return 0;
   endfunction
 
@@ -939,9 +991,11 @@ module parse_env #(
         if (!tx_have) fail("driver had no beat");
         stamp_expect.push_back(stamp_model(
                                tx_cur, fc_tx_cal, rr_ack_seq, tx_cur.abs[7:0], lm_link_up));
-        if (tx_cur.link && link_up_count < 12) link_up_count++;
+        if ((tx_cur.link || C2C) && link_up_count < 12) link_up_count++;
+        if (!tx_cur.link && !lm_link_up) down_numbered++;
         tx_have = 0;
       end
+      if (!lm_link_up) tx_down_seen = 1;
 
       // far side reset: the link drops, lm_peer_reset pulses while it is down, then a new bring-up
       lm_peer_reset <= 1'b0;
@@ -969,7 +1023,10 @@ module parse_env #(
         end
         3: if (--peer_wait <= 0) peer_phase = 4;
         6:
-        if (pc_valid && pc_expect.size() != 0 && pc_expect[0].abs >= 0 && !pc_expect[0].tx_link)
+        // c2c does not pause, so it drops the link while a burst is open at the commit point
+        if (C2C ? partly_committed(
+                4
+            ) : pc_valid && pc_expect.size() != 0 && pc_expect[0].abs >= 0 && !pc_expect[0].tx_link)
           peer_phase = 1;
         default: ;
       endcase
@@ -1072,6 +1129,7 @@ module parse_env #(
       rr_abort  <= 1'b0;
       // the retry receiver aborts when the link drops while it is forwarding
       if (!C2C && link_was_up && !lm_link_up && !forward_wait) rr_abort <= 1'b1;
+      if (C2C && link_was_up && !lm_link_up) link_dropped = 1;
       link_was_up = lm_link_up;
       if ($test$plusargs("debug")) begin
         if (cm_rollback) $display("%0d: rollback to %0d guard %0d", cycle, cm_commit_seq, cm_guard);
@@ -1120,14 +1178,14 @@ module parse_env #(
         if (take) begin
           forward_next = fwd.abs + 1;
           rr_valid <= 1'b1;
-          rr_data <= pc_data;
-          rr_ctrl <= pc_ctrl;
-          rr_good <= pc_good;
-          rr_bad <= pc_bad;
+          rr_data  <= pc_data;
+          rr_ctrl  <= pc_ctrl;
+          rr_good  <= pc_good;
+          rr_bad   <= pc_bad;
           if (!C2C && pc_fold_valid && (pc_fold_split || pc_fold != 8'(fwd.abs))) begin
             fold_rejects++;
             rr_good <= pc_good & ~fold_words(pc_data, pc_good);
-            rr_bad <= pc_bad | fold_words(pc_data, pc_good);
+            rr_bad  <= pc_bad | fold_words(pc_data, pc_good);
           end
           // link numbering restarts with each epoch, the commit count runs on
           rr_seq <= 8'(fwd.abs - epoch_base) + peer_offset;
@@ -1153,7 +1211,12 @@ module parse_env #(
         if (!C2C) fail("abort in the replay build without a peer reset");
         if (!cw_valid) fail("abort with neither a beat nor a peer reset");
         aborts++;
-        close_all_packets();
+        if ($test$plusargs("debug")) $display("%0d: abort, link dropped %0d", cycle, link_dropped);
+        if (link_dropped) begin
+          close_cut_packets();
+          for (int ch = 0; ch < CHANNELS; ch++) flag_next[ch] = ch < 64;
+        end else close_all_packets();
+        link_dropped = 0;
       end
 
       // the cycle after lm_peer_reset: one abort, the commit count kept, the old epoch gone
@@ -1164,8 +1227,10 @@ module parse_env #(
         if (cm_commit_seq != peer_seq) fail("commit sequence moved at the peer reset");
         peer_aborts++;
         close_old_epoch();
-        peer_offset = cm_commit_seq;
-        epoch_base  = C2C ? next_abs : commit_abs_of(cm_commit_seq);
+        if (link_dropped) for (int ch = 0; ch < CHANNELS; ch++) flag_next[ch] = ch < 64;
+        link_dropped = 0;
+        peer_offset  = cm_commit_seq;
+        epoch_base   = C2C ? next_abs : commit_abs_of(cm_commit_seq);
         restart_far_side();
         forward_wait = !C2C;
         resume_abs = epoch_base;
@@ -1184,6 +1249,7 @@ module parse_env #(
         tx_cur  = choose_beat();
         tx_have = 1;
       end
+      plan_up = link_up_count >= 12;
       map_tx_adv   <= ($urandom_range(0, 99) < adv_rate);
       rt_beat_data <= tx_cur.data;
       rt_beat_ctrl <= tx_cur.ctrl;
@@ -1239,8 +1305,13 @@ module parse_env #(
       if (partial_closed == 0) fail("no packet was partly committed at the peer reset");
       if (bursts_cut == 0) fail("no burst was open at the commit point at the peer reset");
       if (new_packets == 0) fail("no packet delivered after the peer reset");
-      $display("%s: peer reset closed %0d partial packets, %0d open bursts; %0d packets after it",
-               C2C ? "c2c" : "d2d", partial_closed, bursts_cut, new_packets);
+      if (C2C && drop_flagged == 0) fail("no packet flagged after the link drop");
+      if (peer_flight != 0 && down_numbered == 0)
+        fail("no numbered beat was stamped with the link down");
+      $display(
+          "%s: peer reset closed %0d partial packets, %0d open bursts; %0d packets after it, %0d flagged by the link drop, %0d numbered beats stamped with the link down",
+          C2C ? "c2c" : "d2d", partial_closed, bursts_cut, new_packets, drop_flagged,
+          down_numbered);
     end
     $display(
         "%s: %0d beats, %0d bursts, %0d packets sent; %0d bursts %0d packets delivered, %0d flagged, %0d lost",
