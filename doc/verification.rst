@@ -96,7 +96,10 @@ lane_map_tx    both maps, beat enable pattern, lanes outside the map
 crc24          CRC24 over random beats with control words at every position
                against a bit-serial model, both worked examples
 parse          decode of every control form, unknown forms, CRC24 failures at
-               every position, calendar and acknowledge extraction
+               every position, calendar and acknowledge extraction, a
+               numbered beat sent after the link drops, a peer reset in each
+               build, and in C2C the packets cut by the link drop and the
+               flag on the next packet of every channel
 tx_sched       burst sizes for every packet length 1 to 2048 with and without
                BurstMin, the 513-byte split, DRR fairness, the XOFF bound
 pack           BurstShort spacing, idle padding, three bursts closed in one
