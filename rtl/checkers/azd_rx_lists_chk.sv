@@ -6,6 +6,7 @@ module azd_rx_lists_chk (
     input logic [4:0] e1_ch,
     input logic [4:0] e2_ch,
     input logic e2_v,
+    input logic e2_close,
     input logic bf_pop,
     input logic bf_v,
     input logic [2:0] bf_cnt,
@@ -25,9 +26,9 @@ module azd_rx_lists_chk (
   a_pop_nonempty :
   assert property (e1_v |-> e1_cnt_nz);
 
-  // a head is read only after the previous pop of its channel updated it
-  a_head_settled :
-  assert property (e1_v && e2_v |-> e1_ch != e2_ch);
+  // back-to-back pops of one channel follow a burst, never a close job
+  a_back_to_back :
+  assert property (e1_v && e2_v && (e1_ch == e2_ch) |-> !e2_close && !e1_close);
 
   a_pending_clears :
   assert property (e1_v |=> e2_v);
@@ -48,6 +49,8 @@ module azd_rx_lists_chk (
   cover property (e1_close);
   c_close_taken :
   cover property (cp_take != '0);
+  c_back_to_back :
+  cover property (e1_v && e2_v && (e1_ch == e2_ch));
 
 endmodule
 
@@ -59,6 +62,7 @@ bind azd_rx_lists azd_rx_lists_chk u_rx_lists_chk (
     .e1_ch(ls_e1_ch),
     .e2_ch(ls_e2_ch),
     .e2_v(ls_e2_v),
+    .e2_close(ls_e2_close),
     .bf_pop(bf_pop),
     .bf_v(bf_v),
     .bf_cnt(ls_bf_cnt),

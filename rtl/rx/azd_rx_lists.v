@@ -97,6 +97,7 @@ module azd_rx_lists (
   reg [ID_W-1:0] ls_e2_byp_id;
   reg ls_byp;
   reg [ID_W-1:0] ls_byp_id;
+  wire ls_e1_fwd;
   wire [ID_W-1:0] ls_e1_id;
   wire [ID_W-1:0] ls_e2_next;
   wire [DESC_W-1:0] ls_e2_desc;
@@ -118,7 +119,10 @@ module azd_rx_lists (
   integer c;
   genvar g;
 
-  assign ls_e1_id = ls_head[ls_e1_ch];
+  // a pop right behind one of its own channel takes the successor read by that pop, since
+  // the head register is written only at the end of this cycle
+  assign ls_e1_fwd = ls_e2_v && !ls_e2_close && (ls_e2_ch == ls_e1_ch);
+  assign ls_e1_id = ls_e1_fwd ? ls_e2_next : ls_head[ls_e1_ch];
   assign ls_e1_close = ls_e1_v && ls_cpend[ls_e1_ch] && (ls_cnt[ls_e1_ch] == 0);
 
   // append ordering inside one beat
@@ -261,8 +265,10 @@ module azd_rx_lists (
       for (k = 0; k < PORTS; k = k + 1) begin
         if (ap_v[k] && (ap_ch[k*LCH_W+:LCH_W] == c[LCH_W-1:0])) ls_ap_now[c] = 1'b1;
       end
+      // the channel in e1 may be picked again when a burst remains behind the one it pops
       ls_elig[c] = ((ls_cnt[c] != 0) || ls_cpend[c] || ls_ap_now[c]) && chan_ready[c] &&
-          !(ls_e1_v && (ls_e1_ch == c[LCH_W-1:0]));
+          (!(ls_e1_v && (ls_e1_ch == c[LCH_W-1:0])) || (ls_cnt[c] > 1) ||
+           ((ls_cnt[c] == 1) && ls_ap_now[c]));
     end
   end
 
