@@ -101,10 +101,10 @@ A covering test marked as not yet written is in the plan of
      - Two BurstMax visits are read in one cycle, and a doorbell arriving a
        cycle later waited behind both and the read pipeline.
      - target missed
-     - The doorbell bypasses the read pipeline and goes ahead of every burst
-       that has not started at the packer, one message per beat. Burst
-       control words are placed only in the first row of the packing
-       buffer, so a message waits at most BurstMax / 8 + 48 words.
+     - The doorbell bypasses the read pipeline and is merged at the packer
+       output, ahead of every burst that has not started on the link, one
+       message per beat, so a message waits at most BurstMax / 8 + 1
+       words.
      - tx_sched bench (tx_msg), top_msg_latency
    * - R11
      - A lane sticks. Every beat fails until the map changes, eight attempts

@@ -369,10 +369,15 @@ db_rx_data        64    out  0         message
 
 Each message accepted on ``db_tx`` is delivered once on the far side's
 ``db_rx``, in the order accepted. ``db_tx_ready`` is high while the doorbell
-register is empty. A message bypasses the packet queues and is placed at the
-packer's next burst boundary, ahead of bursts already read, at most one
-message per beat. While channel 66 is at XON, a message therefore waits only
-for the rest of the burst being sent, within the budget of :doc:`pipeline`.
+register is empty. A message bypasses the packet queues and joins the stream
+at the packer output, in front of the first control word that may open a
+burst, ahead of every burst that has not started on the link. At most one
+message is placed per beat. The packer takes a message only in a cycle in
+which its output beat leaves, and the message's burst control word can leave
+in the next beat, one cycle later. While channel 66 is at XON, the words that
+leave the packer after it takes a message and before that burst control word
+are at most the rest of the burst being sent and the burst's own control
+word, BurstMax / 8 + 1 words.
 Messages in flight when the far side is reset are lost, and the PEER_RESET
 interrupt reports the event. In flight means placed in a beat that the far
 side had not committed, or received and not yet presented on ``db_rx``. A

@@ -441,8 +441,8 @@ QUANTUM[64] at its maximum of 4095 its share is 4095 / (4095 + 65 x 256),
 about 20%.
 
 XOFF stops a channel at its next burst boundary. Channel 66 (doorbell) is
-not in the round. A pending message is placed at the packer's next burst
-boundary at XON, at most one per beat. Channel 65 (AXI responses) is never
+not in the round. A pending message is placed at the next burst boundary
+of the packer output at XON, at most one per beat. Channel 65 (AXI responses) is never
 stopped by flow control.
 
 Protocol channels

@@ -74,18 +74,23 @@ stamp to CRC24 check, 32 blocks of skew         56 cycles
 replay round trip                               140 cycles
 flow-control loop, C2C                          380 cycles
 stuck lane to traffic resumed                   8 metaframes
-doorbell at the packer to its control word out  BurstMax / 8 + 48 words
+doorbell at the packer to its control word out  BurstMax / 8 + 1 words
 ==============================================  ==========================
 
 The doorbell figure counts the words that leave the packer between the
 cycle in which ``pk_mg_ready`` takes a message and its burst control word,
-while channel 66 is at XON. The message goes ahead of every burst that has
-not started, so it waits for the rest of the burst being sent, at most
-BurstMax / 8 data words, and for what the packer holds ahead of a new burst.
-That is a fixed 48 words: up to two beats waiting at the output after a
-stall and the first row of the packing buffer, since a burst control word is
-placed only in that row. A message reaches the output 3 cycles after it is
-taken at the earliest. Two messages never share a beat.
+while channel 66 is at XON. The message is merged at the packer output, so it
+goes ahead of every burst already packed that has not started, and waits only
+for the rest of the burst being sent, at most BurstMax / 8 data words and that
+burst's control word. The packer takes a message only in a cycle in which its
+output advances, and the message can leave in the next beat, one cycle later.
+The merge places the message burst (its control word, the message and a
+closing idle word with EOP_Format 1000) in front of the first control word of
+the output beat that may open a burst, pads it with idle words, and sends the
+rest of that beat whole beats later in its own word positions. A message
+therefore costs one beat while BurstShort is below 16 words, two up to 31
+words and three at 32, and no word changes its position within a beat. Two
+messages never share a beat.
 
 The replay round trip runs from the error to the first replayed beat
 checked. At one error per 977 cycles, which is

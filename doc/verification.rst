@@ -352,8 +352,9 @@ tunnel writes, 16-beat INCR, channels idle  90% of one W  top_axi_rate_write
 tunnel reads, 16-beat INCR, channels idle   90% of one R  top_axi_rate_read
                                             beat per
                                             cycle
-doorbell wait behind full BurstMax load     BurstMax / 8  top_msg_latency
-                                            words
+doorbell wait behind full BurstMax load     BurstMax / 8  top_msg_latency,
+                                            + 1 words     tx_sched bench
+                                                          (tx_msg)
 goodput at 1e-6 errors per bit per lane     80%           top_error_soak
 goodput at 1e-6 errors per bit per lane     80%           top_error_soak,
                                                           top_soak

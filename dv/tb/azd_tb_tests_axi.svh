@@ -597,7 +597,7 @@ endtask
 // doorbell latency: idle, then behind full BurstMax load on all 64 packet channels. A message is timed from
 // the cycle db_tx accepts it to the packer beat that carries its burst word, and its wait is the number of
 // words that leave the packer after the packer's message slot takes it and ahead of that burst word
-int msg_fixed_words = 48;
+int msg_fixed_words = 1;
 bit msg_watch = 0;
 bit msg_accepted = 0;
 bit msg_taken = 0;

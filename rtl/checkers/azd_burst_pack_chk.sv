@@ -20,6 +20,7 @@ module azd_burst_pack_chk #(
     input logic [1023:0] beat_data,
     input logic [15:0] beat_ctrl,
     input logic beat_empty,
+    input logic [5:0] burst_short,
     input logic mg_valid,
     input logic mg_ready,
     input logic [63:0] mg_data
@@ -75,6 +76,30 @@ module azd_burst_pack_chk #(
   a_one_msg :
   assert property (msgs_in(beat_data, beat_ctrl) <= 1);
 
+  // burst control words stay BurstShort apart, also around a merged message
+  int gap_words;
+  function automatic int gap_after(logic [1023:0] data, logic [15:0] ctrl, int gap);
+    for (int i = 0; i < 16; i++) gap = (ctrl[i] && data[64*i+62]) ? 0 : gap + 1;
+    return gap;
+  endfunction
+  function automatic bit spaced(logic [1023:0] data, logic [15:0] ctrl, int gap, int min_gap);
+    for (int i = 0; i < 16; i++) begin
+      if (ctrl[i] && data[64*i+62]) begin
+        if (gap < min_gap) return 1'b0;
+        gap = 0;
+      end else begin
+        gap++;
+      end
+    end
+    return 1'b1;
+  endfunction
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) gap_words <= 64;
+    else if (adv) gap_words <= gap_after(beat_data, beat_ctrl, gap_words);
+  end
+  a_burst_spacing :
+  assert property (adv |-> spaced(beat_data, beat_ctrl, gap_words, int'(burst_short)));
+
   // doorbell handshake
   a_msg_hold :
   assert property (mg_valid && !mg_ready |=> mg_valid && $stable(mg_data));
@@ -102,6 +127,7 @@ bind azd_burst_pack azd_burst_pack_chk #(
     .beat_data(pk_beat_data),
     .beat_ctrl(pk_beat_ctrl),
     .beat_empty(pk_beat_empty),
+    .burst_short(pk_bs_q),
     .mg_valid(mg_tx_valid),
     .mg_ready(pk_mg_ready),
     .mg_data(mg_tx_data)

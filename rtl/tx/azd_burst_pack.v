@@ -60,14 +60,15 @@ module azd_burst_pack (
   // a plain idle word
   localparam [1:0] SRC_E0 = 2'd0;
   localparam [1:0] SRC_E1 = 2'd1;
-  localparam [1:0] SRC_MSG = 2'd2;
   localparam [1:0] SRC_NONE = 2'd3;
   localparam [TAG_W-1:0] TAG_NONE = 2'd0;
+  localparam [TAG_W-1:0] TAG_FULL = 2'd1;
   localparam [TAG_W-1:0] TAG_MSG = 2'd3;
 
   // placeholder fields of a control word: kind, EOP_Format, channel
   localparam integer CW_W = 3 + 4 + AZD_CH_W;
   localparam [CW_W-1:0] IDLE_CW = {AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}}};
+  localparam [CW_W-1:0] MSG_CLOSE_CW = {AZD_CW_IDLE, 4'b1000, {AZD_CH_W{1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -118,15 +119,9 @@ module azd_burst_pack (
 
   // configuration and message channel flow control
   reg [POS_W-1:0] pk_bs_q;
-  reg pk_msg_xon_q;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pk_bs_q <= BS_DEF;
-      pk_msg_xon_q <= 1'b0;
-    end else begin
-      pk_bs_q <= reg_burst_short;
-      pk_msg_xon_q <= fc_xon_msg;
-    end
+    if (!rst_n) pk_bs_q <= BS_DEF;
+    else pk_bs_q <= reg_burst_short;
   end
 
   // chunk fifos, one per engine, each giving one chunk per cycle
@@ -167,24 +162,6 @@ module azd_burst_pack (
     end
   endgenerate
 
-  // doorbell holding register
-  reg pk_msg_v_q;
-  reg [AZD_DB_W-1:0] pk_msg_q;
-  wire pk_msg_take;
-  assign pk_mg_ready = ~pk_msg_v_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pk_msg_v_q <= 1'b0;
-      pk_msg_q   <= {AZD_DB_W{1'b0}};
-    end else if (pk_msg_take) begin
-      pk_msg_v_q <= 1'b0;
-    end else if (mg_tx_valid && !pk_msg_v_q) begin
-      pk_msg_v_q <= 1'b1;
-      pk_msg_q   <= mg_tx_data;
-    end
-  end
-
   // plan state: buffer fill after the placement in flight, before its emission
   reg [POS_W-1:0] pk_fill_q;
   reg [POS_W-1:0] pk_gap_q;
@@ -194,10 +171,12 @@ module azd_burst_pack (
   reg [3:0] pk_pend_eopf_q;
   reg pk_emit_q;
   reg pk_turn_q;
-  reg [POS_W-1:0] pk_msg_lim_q;
   reg [1:0] pk_out_cnt_q;
 
+  // the ring holds its head row while a message is merged ahead of it
   wire pk_adv = map_tx_adv & ~rt_pk_hold;
+  reg [1:0] mm_phase_q;
+  wire pk_ring_adv = pk_adv & (mm_phase_q == 2'd0);
 
   function [POS_W-1:0] sat_add;
     input [POS_W-1:0] a;
@@ -217,16 +196,11 @@ module azd_burst_pack (
   ) : pk_gap_q;
   wire pk_p0 = pk_pend_q && !(pk_emit_q && pk_fill_lt);
 
-  // a message goes ahead of every burst not yet started, one per beat: its word may not
-  // share a row with the last message's word, which sits below pk_msg_lim_q
-  wire [POS_W-1:0] pk_ml0 = !pk_emit_q ? pk_msg_lim_q :
-      ((pk_msg_lim_q < BEAT_P) ? {POS_W{1'b0}} : pk_msg_lim_q - BEAT_P);
-  wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_adv} + {1'b0, pk_emit_q};
+  wire [1:0] pk_out_cnt_d = pk_out_cnt_q - {1'b0, pk_ring_adv} + {1'b0, pk_emit_q};
   wire pk_emit_d = pk_out_cnt_d < 2'd2;
   // with two beats waiting at the output the buffer has two rows of the ring
   wire [POS_W-1:0] pk_buf_last = pk_emit_d ? BUF_LAST_P : BEAT2_P - 1'b1;
-  // a burst control word is placed only in the first row of the buffer, so that a message
-  // finds at most that row and the emitted beats ahead of it
+  // a burst control word is placed only in the first row of the buffer
   wire [POS_W-1:0] pk_lim = BEAT_P;
 
   // slot a; a burst may start with its first chunk, since the scheduler sends the rest in
@@ -251,10 +225,7 @@ module azd_burst_pack (
   reg p1;
   reg [3:0] pe1;
   reg turn1;
-  reg [POS_W-1:0] ml1;
-  reg [POS_W-1:0] a_mpos;
   reg [ENGINES-1:0] took_a;
-  reg a_msg;
   reg [3:0] a_eopf;
 
   // slot b
@@ -275,13 +246,11 @@ module azd_burst_pack (
   reg [3:0] pe2;
   reg turn2;
   reg [ENGINES-1:0] took_b;
-  reg msg_wait;
   reg [3:0] b_eopf;
   reg [ENGINES-1:0] avail_b;
 
   reg [POS_W:0] len;
   reg [POS_W-1:0] room;
-  reg msg_ok;
 
   always @* begin
     // slot a: continue the open burst, else start one, else pad toward BurstShort
@@ -289,16 +258,12 @@ module azd_burst_pack (
     a_cont  = 1'b0;
     a_start = 1'b0;
     a_pad   = 1'b0;
-    a_msg   = 1'b0;
     a_padw  = (pk_g0 < pk_bs_q) ? pk_bs_q - pk_g0 : {POS_W{1'b0}};
-    a_mpos  = pk_f0 + a_padw + 1'b1;
-    msg_ok  = pk_msg_v_q && pk_msg_xon_q && (a_mpos >= pk_ml0);
     if (pk_open_q) a_src = {1'b0, pk_open_e_q};
-    else if (msg_ok) a_src = SRC_MSG;
     else if (pk_avail_a[pk_turn_q]) a_src = {1'b0, pk_turn_q};
     else if (pk_avail_a[!pk_turn_q]) a_src = {1'b0, !pk_turn_q};
     a_meta = (a_src == SRC_E1) ? pk_head[1] : pk_head[0];
-    a_n = (a_src == SRC_MSG) ? 6'd1 : {1'b0, a_meta[M_WORDS_LO+:NW_W]};
+    a_n = {1'b0, a_meta[M_WORDS_LO+:NW_W]};
     room = pk_buf_last - pk_f0;
     if (pk_open_q) begin
       a_cont = (pk_cnt[pk_open_e_q] != 0) && (a_n <= room);
@@ -314,8 +279,7 @@ module azd_burst_pack (
         else if ((a_padw != 0) && (room != 0)) a_pad = 1'b1;
       end
     end
-    a_msg = a_start && (a_src == SRC_MSG);
-    a_eopf = a_msg ? {1'b1, 3'b000} : eop_format(a_meta[M_EOP], a_meta[M_EOPB_LO+:3]);
+    a_eopf = eop_format(a_meta[M_EOP], a_meta[M_EOPB_LO+:3]);
     took_a[0] = (a_cont || a_start) && (a_src == SRC_E0);
     took_a[1] = (a_cont || a_start) && (a_src == SRC_E1);
 
@@ -326,18 +290,14 @@ module azd_burst_pack (
     p1 = pk_p0;
     pe1 = pk_pend_eopf_q;
     turn1 = pk_turn_q;
-    ml1 = pk_ml0;
     if (a_cont || a_start) begin
       f1 = pk_f0 + len[POS_W-1:0];
       g1 = a_cont ? sat_add(pk_g0, a_n) : a_n;
-      open1 = !a_msg && !a_meta[M_LAST];
+      open1 = !a_meta[M_LAST];
       oe1 = a_src[0];
-      p1 = a_msg || a_meta[M_LAST];
+      p1 = a_meta[M_LAST];
       pe1 = a_eopf;
-      if (a_start) begin
-        turn1 = a_msg ? pk_turn_q : !a_src[0];
-        if (a_msg) ml1 = {a_mpos[POS_W-1:4] + 1'b1, 4'd0};
-      end
+      if (a_start) turn1 = !a_src[0];
     end else if (a_pad) begin
       f1 = pk_f0 + ((a_padw < room) ? a_padw : room);
       g1 = sat_add(pk_g0, (a_padw < room) ? a_padw : room);
@@ -352,8 +312,6 @@ module azd_burst_pack (
     b_start = 1'b0;
     b_pad = 1'b0;
     b_padw = (g1 < pk_bs_q) ? pk_bs_q - g1 : {POS_W{1'b0}};
-    // a message that slot a could not place holds back new bursts until it goes
-    msg_wait = pk_msg_v_q && pk_msg_xon_q && !a_msg;
     if (a_cont || a_start) begin
       if (open1) b_src = {1'b0, oe1};
       else if (avail_b[turn1]) b_src = {1'b0, turn1};
@@ -372,7 +330,7 @@ module azd_burst_pack (
       b_cpos = f1 + b_padw;
       b_dpos = b_cpos + 1'b1;
       if ((b_src != SRC_NONE) && (f1 < pk_lim)) begin
-        if ((len <= {1'b0, room}) && (b_padw == 0) && !msg_wait) b_start = 1'b1;
+        if ((len <= {1'b0, room}) && (b_padw == 0)) b_start = 1'b1;
         else if ((b_padw != 0) && (room != 0)) b_pad = 1'b1;
       end
     end
@@ -406,24 +364,21 @@ module azd_burst_pack (
     pk_pop = took_a | took_b;
   end
 
-  assign pk_msg_take = a_msg;
-
-  // a message rides on the rotator path that no engine chunk uses in its cycle
   wire a_place = a_cont | a_start;
   wire b_place = b_cont | b_start;
-  wire a_path = a_msg ? (b_place && !b_src[0]) : a_src[0];
+  wire a_path = a_src[0];
   wire b_path = b_src[0];
-  wire [AZD_POS_W-1:0] a_start_bank = a_msg ? {AZD_POS_W{1'b0}} : a_meta[M_START_LO+:AZD_POS_W];
+  wire [AZD_POS_W-1:0] a_start_bank = a_meta[M_START_LO+:AZD_POS_W];
   wire [AZD_POS_W-1:0] b_start_bank = b_meta[M_START_LO+:AZD_POS_W];
   wire [AZD_POS_W-1:0] a_rot = a_start_bank - a_dpos[AZD_POS_W-1:0];
   wire [AZD_POS_W-1:0] b_rot = b_start_bank - b_dpos[AZD_POS_W-1:0];
-  wire [AZD_CH_W-1:0] a_chan = a_msg ? AZD_CH_MSG[AZD_CH_W-1:0] : a_meta[M_CHAN_LO+:AZD_CH_W];
+  wire [AZD_CH_W-1:0] a_chan = a_meta[M_CHAN_LO+:AZD_CH_W];
   wire [AZD_CH_W-1:0] b_chan = b_meta[M_CHAN_LO+:AZD_CH_W];
-  wire a_sop = a_msg || a_meta[M_SOP];
+  wire a_sop = a_meta[M_SOP];
   wire b_sop = b_meta[M_SOP];
   wire [3:0] a_open_eopf = ((a_padw == 0) && pk_p0) ? pk_pend_eopf_q : AZD_EOPF_NONE;
   wire [3:0] b_open_eopf = ((b_padw == 0) && p1) ? pe1 : AZD_EOPF_NONE;
-  wire [TAG_W-1:0] a_tag = a_msg ? TAG_MSG : {a_src[0], ~a_src[0]};
+  wire [TAG_W-1:0] a_tag = {a_src[0], ~a_src[0]};
   wire [TAG_W-1:0] b_tag = {b_src[0], ~b_src[0]};
 
   // placement registers, one set per slot and one rotation per path
@@ -438,8 +393,6 @@ module azd_burst_pack (
   reg [3:0] pa_ceopf_q[0:1];
   reg [TAG_W-1:0] pa_tag_q[0:1];
   reg [AZD_POS_W-1:0] pa_rot_q[0:ENGINES-1];
-  reg [ENGINES-1:0] pa_pmsg_q;
-  reg [AZD_DB_W-1:0] pa_msg_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,13 +404,11 @@ module azd_burst_pack (
       pk_pend_eopf_q <= AZD_EOPF_NONE;
       pk_emit_q <= 1'b1;
       pk_turn_q <= 1'b0;
-      pk_msg_lim_q <= {POS_W{1'b0}};
       pk_out_cnt_q <= 2'd1;
       pa_v_q <= 2'b00;
       pa_hasc_q <= 2'b00;
       pa_close_q <= 2'b00;
       pa_path_q <= 2'b00;
-      pa_pmsg_q <= {ENGINES{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
         pa_cpos_q[i]  <= {POS_W{1'b0}};
         pa_dpos_q[i]  <= {POS_W{1'b0}};
@@ -467,7 +418,6 @@ module azd_burst_pack (
         pa_tag_q[i]   <= TAG_NONE;
         pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
       end
-      pa_msg_q <= {AZD_DB_W{1'b0}};
     end else begin
       pk_fill_q <= f2;
       pk_gap_q <= g2;
@@ -477,12 +427,11 @@ module azd_burst_pack (
       pk_pend_eopf_q <= pe2;
       pk_emit_q <= pk_emit_d;
       pk_turn_q <= turn2;
-      pk_msg_lim_q <= ml1;
       pk_out_cnt_q <= pk_out_cnt_d;
 
       pa_v_q <= {b_place, a_place};
       pa_hasc_q <= {b_start, a_start};
-      pa_close_q <= {b_meta[M_LAST], a_msg | a_meta[M_LAST]};
+      pa_close_q <= {b_meta[M_LAST], a_meta[M_LAST]};
       pa_path_q <= {b_path, a_path};
       pa_cpos_q[0] <= a_cpos;
       pa_cpos_q[1] <= b_cpos;
@@ -497,15 +446,9 @@ module azd_burst_pack (
       pa_tag_q[0] <= a_tag;
       pa_tag_q[1] <= b_tag;
       for (i = 0; i < ENGINES; i = i + 1) begin
-        if (b_place && (b_path == i[0])) begin
-          pa_rot_q[i]  <= b_rot;
-          pa_pmsg_q[i] <= 1'b0;
-        end else begin
-          pa_rot_q[i]  <= a_rot;
-          pa_pmsg_q[i] <= a_msg;
-        end
+        if (b_place && (b_path == i[0])) pa_rot_q[i] <= b_rot;
+        else pa_rot_q[i] <= a_rot;
       end
-      if (pk_msg_take) pa_msg_q <= pk_msg_q;
     end
   end
 
@@ -519,11 +462,7 @@ module azd_burst_pack (
   wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
-      // a message enters as word 0 of a chunk that starts in bank 0
-      wire [AZD_BEAT_W-1:0] st0 = {
-        pk_head_data[ge][AZD_BEAT_W-1:AZD_WORD_W],
-        pa_pmsg_q[ge] ? pa_msg_q : pk_head_data[ge][AZD_WORD_W-1:0]
-      };
+      wire [AZD_BEAT_W-1:0] st0 = pk_head_data[ge];
       wire [AZD_BEAT_W-1:0] st1 = pa_rot_q[ge][0] ? {st0[AZD_WORD_W-1:0], st0[AZD_BEAT_W-1:AZD_WORD_W]} : st0;
       wire [AZD_BEAT_W-1:0] st2 = pa_rot_q[ge][1] ?
           {st1[2*AZD_WORD_W-1:0], st1[AZD_BEAT_W-1:2*AZD_WORD_W]} : st1;
@@ -565,7 +504,7 @@ module azd_burst_pack (
       pk_head_row_q <= {ROW_W{1'b0}};
       pk_base_row_q <= {{(ROW_W - 1) {1'b0}}, 1'b1};
     end else begin
-      if (pk_adv) pk_head_row_q <= pk_head_row_q + 1'b1;
+      if (pk_ring_adv) pk_head_row_q <= pk_head_row_q + 1'b1;
       if (pk_emit_q) pk_base_row_q <= pk_base_row_q + 1'b1;
     end
   end
@@ -576,7 +515,7 @@ module azd_burst_pack (
     for (gr = 0; gr < RING_ROWS; gr = gr + 1) begin : g_row
       // buffer row of this ring row, three when it holds an emitted beat
       wire [ROW_W-1:0] rel = gr[ROW_W-1:0] - pk_base_row_q;
-      wire consume = pk_adv && (pk_head_row_q == gr[ROW_W-1:0]);
+      wire consume = pk_ring_adv && (pk_head_row_q == gr[ROW_W-1:0]);
       reg [AZD_BEAT_WORDS-1:0] md[0:1];
       reg [AZD_BEAT_WORDS-1:0] mc[0:1];
       reg [AZD_BEAT_WORDS-1:0] mx[0:1];
@@ -658,27 +597,199 @@ module azd_burst_pack (
     end
   endgenerate
 
-  // the head row is the packer output
-  reg [AZD_BEAT_W-1:0] pk_out_data;
-  reg [AZD_BEAT_WORDS-1:0] pk_out_ctrl;
-  reg [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag;
+  // head row of the ring
+  reg [AZD_BEAT_W-1:0] hd_word;
+  reg [AZD_BEAT_WORDS-1:0] hd_ctl;
+  reg [AZD_BEAT_WORDS*CW_W-1:0] hd_cw;
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] hd_tag;
   integer r;
   always @* begin
-    pk_out_data = {AZD_BEAT_W{1'b0}};
-    pk_out_ctrl = {AZD_BEAT_WORDS{1'b0}};
-    pk_out_tag  = {AZD_BEAT_WORDS * TAG_W{1'b0}};
+    hd_word = {AZD_BEAT_W{1'b0}};
+    hd_ctl  = {AZD_BEAT_WORDS{1'b0}};
+    hd_cw   = {(AZD_BEAT_WORDS * CW_W) {1'b0}};
+    hd_tag  = {(AZD_BEAT_WORDS * TAG_W) {1'b0}};
     for (r = 0; r < RING_ROWS; r = r + 1) begin
       if (pk_head_row_q == r[ROW_W-1:0]) begin
         for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-          pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i] ? ctrl_word(
-            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][CW_W-1-:3],
-            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W+:4],
-            pk_ring_cw_q[r*AZD_BEAT_WORDS+i][AZD_CH_W-1:0]
-          ) : pk_ring_q[r*AZD_BEAT_WORDS+i];
-          pk_out_ctrl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
-          pk_out_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
+          hd_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[r*AZD_BEAT_WORDS+i];
+          hd_ctl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
+          hd_cw[i*CW_W+:CW_W] = pk_ring_cw_q[r*AZD_BEAT_WORDS+i];
+          hd_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
         end
       end
+    end
+  end
+
+  // message merge at the output: a message burst goes in front of the first control word of
+  // the head row that may open a burst, and the rest of the row follows whole beats later,
+  // in its own positions, so no word of the row moves within a beat
+  reg pk_msg_v_q;
+  reg [AZD_DB_W-1:0] pk_msg_q;
+  reg pk_msg_xon_q;
+  reg [1:0] mm_span_q;
+  reg [AZD_POS_W-1:0] mm_pos_q;
+  reg [POS_W-1:0] mm_gap_q;
+  reg [AZD_BEAT_W-1:0] mm_carry_word_q;
+  reg [AZD_BEAT_WORDS-1:0] mm_carry_ctl_q;
+  reg [AZD_BEAT_WORDS*CW_W-1:0] mm_carry_cw_q;
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] mm_carry_tag_q;
+
+  // the message takes whole beats until the word after it is BurstShort past its control word
+  wire [POS_W:0] mm_span_sum = {1'b0, pk_bs_q} + AZD_BEAT_WORDS[POS_W:0];
+  wire [1:0] mm_span = mm_span_sum[POS_W] ? 2'd3 : mm_span_sum[5:4];
+  wire mm_last_phase = (mm_phase_q == 2'd0) || (mm_phase_q == mm_span_q);
+
+  // the message and XON state change only when a beat leaves, so the beat shown holds still
+  assign pk_mg_ready = ~pk_msg_v_q & pk_adv & mm_last_phase;
+
+  reg [AZD_BEAT_WORDS-1:0] mm_burst;
+  reg [AZD_BEAT_WORDS-1:0] mm_elig;
+  reg mm_near;
+  reg mm_far;
+  reg [AZD_POS_W-1:0] mm_pos;
+  reg mm_any;
+  integer j;
+  always @* begin
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
+    mm_burst[i] = hd_ctl[i] && (hd_cw[i*CW_W+CW_W-1-:2] == 2'b11);
+
+    // a burst control word may always open a burst; an idle word only BurstShort after the
+    // last one
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+      mm_near = 1'b0;
+      mm_far  = 1'b0;
+      for (j = 0; j < i; j = j + 1) begin
+        if (mm_burst[j]) begin
+          if ({1'b0, pk_bs_q} + j[POS_W:0] >= i[POS_W:0]) mm_near = 1'b1;
+          else mm_far = 1'b1;
+        end
+      end
+      mm_elig[i] = hd_ctl[i] &&
+          (mm_burst[i] || (!mm_near && (mm_far || ({1'b0, mm_gap_q} + i[POS_W:0] >= {1'b0, pk_bs_q}))));
+    end
+
+    mm_any = 1'b0;
+    mm_pos = {AZD_POS_W{1'b0}};
+    for (i = AZD_BEAT_WORDS - 1; i >= 0; i = i - 1) begin
+      if (mm_elig[i]) begin
+        mm_any = 1'b1;
+        mm_pos = i[AZD_POS_W-1:0];
+      end
+    end
+  end
+
+  wire mm_insert = (mm_phase_q == 2'd0) && pk_msg_v_q && pk_msg_xon_q && mm_any;
+  wire [AZD_POS_W-1:0] mm_p = (mm_phase_q == 2'd0) ? mm_pos : mm_pos_q;
+
+  // merged beat
+  reg [AZD_BEAT_W-1:0] mo_word;
+  reg [AZD_BEAT_WORDS-1:0] mo_ctl;
+  reg [AZD_BEAT_WORDS*CW_W-1:0] mo_cw;
+  reg [AZD_BEAT_WORDS*TAG_W-1:0] mo_tag;
+  reg [6:0] mm_k;
+  always @* begin
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+      mm_k = {1'b0, mm_phase_q, 4'd0} + i[6:0] - {3'd0, mm_p};
+      mo_word[i*AZD_WORD_W+:AZD_WORD_W] = hd_word[i*AZD_WORD_W+:AZD_WORD_W];
+      mo_ctl[i] = hd_ctl[i];
+      mo_cw[i*CW_W+:CW_W] = hd_cw[i*CW_W+:CW_W];
+      mo_tag[i*TAG_W+:TAG_W] = hd_tag[i*TAG_W+:TAG_W];
+      if ((mm_phase_q != 2'd0) && (mm_phase_q == mm_span_q) && (i >= mm_p)) begin
+        // the rest of the held row; its first control word now closes nothing
+        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = mm_carry_word_q[i*AZD_WORD_W+:AZD_WORD_W];
+        mo_ctl[i] = mm_carry_ctl_q[i];
+        mo_cw[i*CW_W+:CW_W] = mm_carry_cw_q[i*CW_W+:CW_W];
+        mo_tag[i*TAG_W+:TAG_W] = mm_carry_tag_q[i*TAG_W+:TAG_W];
+        if (i[AZD_POS_W-1:0] == mm_p) begin
+          mo_cw[i*CW_W+AZD_CH_W+:4] = AZD_EOPF_NONE;
+          mo_tag[i*TAG_W+:TAG_W] = (mm_carry_cw_q[i*CW_W+CW_W-1-:2] == 2'b11) ? TAG_FULL : TAG_NONE;
+        end
+      end else if ((mm_phase_q != 2'd0) || (mm_insert && (i >= mm_p))) begin
+        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_msg_q;
+        mo_ctl[i] = mm_k != 7'd1;
+        mo_tag[i*TAG_W+:TAG_W] = TAG_NONE;
+        mo_cw[i*CW_W+:CW_W] = IDLE_CW;
+        if (mm_k == 7'd0) begin
+          // the message opens in place of the row word, taking over what that word closed
+          mo_cw[i*CW_W+:CW_W] = {
+            AZD_CW_BURST_SOP, hd_cw[i*CW_W+AZD_CH_W+:4], AZD_CH_MSG[AZD_CH_W-1:0]
+          };
+          mo_tag[i*TAG_W+:TAG_W] = TAG_FULL;
+        end else if (mm_k == 7'd1) begin
+          mo_tag[i*TAG_W+:TAG_W] = TAG_MSG;
+        end else if (mm_k == 7'd2) begin
+          mo_cw[i*CW_W+:CW_W] = MSG_CLOSE_CW;
+          mo_tag[i*TAG_W+:TAG_W] = TAG_FULL;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_phase_q <= 2'd0;
+      mm_span_q <= 2'd1;
+      mm_pos_q <= {AZD_POS_W{1'b0}};
+      pk_msg_v_q <= 1'b0;
+      pk_msg_q <= {AZD_DB_W{1'b0}};
+      pk_msg_xon_q <= 1'b0;
+    end else if (pk_adv) begin
+      if (mm_insert) begin
+        mm_phase_q <= 2'd1;
+        mm_span_q  <= mm_span;
+        mm_pos_q   <= mm_pos;
+      end else if (mm_last_phase) begin
+        mm_phase_q <= 2'd0;
+      end else begin
+        mm_phase_q <= mm_phase_q + 1'b1;
+      end
+      if (mm_insert) pk_msg_v_q <= 1'b0;
+      else if (mg_tx_valid && pk_mg_ready) pk_msg_v_q <= 1'b1;
+      if (mg_tx_valid && pk_mg_ready) pk_msg_q <= mg_tx_data;
+      pk_msg_xon_q <= fc_xon_msg;
+    end
+  end
+
+  // the held row is taken whole; only the words from the message position on are used
+  always @(posedge clk) begin
+    if (pk_adv && mm_insert) mm_carry_word_q <= hd_word;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_carry_ctl_q <= {AZD_BEAT_WORDS{1'b1}};
+      mm_carry_cw_q  <= {AZD_BEAT_WORDS{IDLE_CW}};
+      mm_carry_tag_q <= {(AZD_BEAT_WORDS * TAG_W) {1'b0}};
+    end else if (pk_adv && mm_insert) begin
+      mm_carry_ctl_q <= hd_ctl;
+      mm_carry_cw_q  <= hd_cw;
+      mm_carry_tag_q <= hd_tag;
+    end
+  end
+
+  // words since the last burst control word that left, for idle words that may open a burst
+  reg [POS_W-1:0] mm_gap_d;
+  always @* begin
+    mm_gap_d = sat_add(mm_gap_q, BEAT_P);
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
+    if (mo_ctl[i] && (mo_cw[i*CW_W+CW_W-1-:2] == 2'b11))
+      mm_gap_d = AZD_BEAT_WORDS[POS_W-1:0] - 1'b1 - i[POS_W-1:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mm_gap_q <= GAP_MAX[POS_W-1:0];
+    else if (pk_adv) mm_gap_q <= mm_gap_d;
+  end
+
+  // packer output
+  reg [AZD_BEAT_W-1:0] pk_out_data;
+  wire [AZD_BEAT_WORDS-1:0] pk_out_ctrl = mo_ctl;
+  wire [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag = mo_tag;
+  always @* begin
+    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+      pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = mo_ctl[i] ?
+          ctrl_word(mo_cw[i*CW_W+CW_W-1-:3], mo_cw[i*CW_W+AZD_CH_W+:4], mo_cw[i*CW_W+:AZD_CH_W]) :
+          mo_word[i*AZD_WORD_W+:AZD_WORD_W];
     end
   end
 

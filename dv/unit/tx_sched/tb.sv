@@ -842,10 +842,10 @@ module tb;
     run_msgs = 0;
     repeat (200) @(posedge clk);
     if (msg_wait_on) fail("doorbell never sent");
-    // the rest of one burst and the three beats the packer holds ahead of a message
+    // the rest of the burst in flight with its burst word
     $display("longest doorbell wait: %0d words (BurstMax %0d words, bound %0d)", msg_wait_max,
-             cfg_bmax, cfg_bmax + 48);
-    if (msg_wait_max > cfg_bmax + 48) fail("doorbell waited past its bound");
+             cfg_bmax, cfg_bmax + 1);
+    if (msg_wait_max > cfg_bmax + 1) fail("doorbell waited past its bound");
   endtask
 
   task automatic t_reset();
