@@ -768,9 +768,10 @@ module azd_burst_pack (
   end
 
   // words since the last burst control word that left, for idle words that may open a burst
-  reg [POS_W-1:0] mm_gap_d;
+  reg  [POS_W-1:0] mm_gap_d;
+  wire [  POS_W:0] mm_gap_sum = {1'b0, mm_gap_q} + {1'b0, BEAT_P};
   always @* begin
-    mm_gap_d = sat_add(mm_gap_q, BEAT_P);
+    mm_gap_d = mm_gap_sum[POS_W] ? GAP_MAX[POS_W-1:0] : mm_gap_sum[POS_W-1:0];
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
     if (mo_ctl[i] && (mo_cw[i*CW_W+CW_W-1-:2] == 2'b11))
       mm_gap_d = AZD_BEAT_WORDS[POS_W-1:0] - 1'b1 - i[POS_W-1:0];
