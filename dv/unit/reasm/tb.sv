@@ -102,6 +102,9 @@ module tb;
   int stall_ch = -1;
   int hold_cycles = 0;
   int nchan = 32;
+  int min_xfer_pct = 0;
+  longint backlog_cycles = 0;
+  longint backlog_xfers = 0;
   int reset_at = -1;
   int share = 0;
   int fc_loop = 0;
@@ -485,6 +488,11 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n && (m_tvalid || rs_room)) $fatal(1, "TEST FAILED: ports active in reset");
     if (rst_n && m_tvalid && m_tready) check_xfer();
+    // egress rate while the pool holds a backlog
+    if (rst_n && rs_pool_used >= 64) begin
+      backlog_cycles++;
+      if (m_tvalid && m_tready) backlog_xfers++;
+    end
     if (rst_n && m_tvalid && lat_sent >= 0 && lat_seen < 0) lat_seen = cycle;
     if (rst_n) begin
       cycle++;
@@ -657,6 +665,7 @@ module tb;
     void'($value$plusargs("share=%d", share));
     void'($value$plusargs("fc_loop=%d", fc_loop));
     void'($value$plusargs("eoplost_pm=%d", eoplost_pm));
+    void'($value$plusargs("min_xfer_pct=%d", min_xfer_pct));
     void'($urandom(seed));
     for (int c = 0; c < NCH; c++) src_left[c] = 0;
     cw_valid = 0;
@@ -710,6 +719,13 @@ module tb;
         beats_sent, splits, aborts, resets, pkts_rx, pkts_rx_err, max_pool, room_low, cycle);
     $display("first burst: commit to egress %0d cycles", lat_seen - lat_sent);
     $display("burst starts checked against chan_ready %0d", ready_checks);
+    if (min_xfer_pct > 0) begin
+      $display("egress transfers in %0d of %0d cycles with 64 or more rows held (%0d%%)",
+               backlog_xfers, backlog_cycles, backlog_cycles ? 100 * backlog_xfers / backlog_cycles : 0);
+      if (backlog_cycles < 1000) $fatal(1, "TEST FAILED: backlog too short to measure the egress");
+      if (100 * backlog_xfers < min_xfer_pct * backlog_cycles)
+        $fatal(1, "TEST FAILED: egress below %0d%% of cycles under backlog", min_xfer_pct);
+    end
     $display("TEST PASSED");
     $finish;
   end
