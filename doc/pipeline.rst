@@ -116,7 +116,13 @@ issue until the scheduler learns that its last word left the packer, so one
 channel of 1518-byte packets can fill about 90% of the beats. A channel of
 64-byte packets is taken once per cycle, since the scheduler sizes the next
 packet of a channel from the queue's second record while the head record
-still shows the packet just taken.
+still shows the packet just taken. On the receive side each reassembly pool
+forwards one burst per cycle to its egress port, also when consecutive
+bursts belong to one channel, because the list walk starts the next pop of
+that channel from the successor that the previous pop read from the link
+memory, one cycle before the channel's head register holds it. The
+``reasm`` bench checks this rate (``reasm_one_channel_rate``, an egress
+transfer in at least 95% of the cycles with a backlog).
 
 Memories
 --------
