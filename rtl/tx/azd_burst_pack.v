@@ -176,7 +176,9 @@ module azd_burst_pack (
   // the ring holds its head row while a message is merged ahead of it
   wire pk_adv = map_tx_adv & ~rt_pk_hold;
   reg [1:0] mm_phase_q;
-  wire pk_ring_adv = pk_adv & (mm_phase_q == 2'd0);
+  reg [1:0] mm_span_q;
+  wire mm_insert;
+  wire pk_ring_adv = pk_adv & ((mm_phase_q == 2'd0) ? ~mm_insert : (mm_phase_q == mm_span_q));
 
   function [POS_W-1:0] sat_add;
     input [POS_W-1:0] a;
@@ -621,18 +623,13 @@ module azd_burst_pack (
   end
 
   // message merge at the output: a message burst goes in front of the first control word of
-  // the head row that may open a burst, and the rest of the row follows whole beats later,
-  // in its own positions, so no word of the row moves within a beat
+  // the head row that may open a burst, and the ring holds the row until its rest follows
+  // whole beats later, in its own positions, so no word of the row moves within a beat
   reg pk_msg_v_q;
   reg [AZD_DB_W-1:0] pk_msg_q;
   reg pk_msg_xon_q;
-  reg [1:0] mm_span_q;
   reg [AZD_POS_W-1:0] mm_pos_q;
   reg [POS_W-1:0] mm_gap_q;
-  reg [AZD_BEAT_W-1:0] mm_carry_word_q;
-  reg [AZD_BEAT_WORDS-1:0] mm_carry_ctl_q;
-  reg [AZD_BEAT_WORDS*CW_W-1:0] mm_carry_cw_q;
-  reg [AZD_BEAT_WORDS*TAG_W-1:0] mm_carry_tag_q;
 
   // the message takes whole beats until the word after it is BurstShort past its control word
   wire [POS_W:0] mm_span_sum = {1'b0, pk_bs_q} + AZD_BEAT_WORDS[POS_W:0];
@@ -678,7 +675,7 @@ module azd_burst_pack (
     end
   end
 
-  wire mm_insert = (mm_phase_q == 2'd0) && pk_msg_v_q && pk_msg_xon_q && mm_any;
+  assign mm_insert = (mm_phase_q == 2'd0) && pk_msg_v_q && pk_msg_xon_q && mm_any;
   wire [AZD_POS_W-1:0] mm_p = (mm_phase_q == 2'd0) ? mm_pos : mm_pos_q;
 
   // merged beat
@@ -696,13 +693,9 @@ module azd_burst_pack (
       mo_tag[i*TAG_W+:TAG_W] = hd_tag[i*TAG_W+:TAG_W];
       if ((mm_phase_q != 2'd0) && (mm_phase_q == mm_span_q) && (i >= mm_p)) begin
         // the rest of the held row; its first control word now closes nothing
-        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = mm_carry_word_q[i*AZD_WORD_W+:AZD_WORD_W];
-        mo_ctl[i] = mm_carry_ctl_q[i];
-        mo_cw[i*CW_W+:CW_W] = mm_carry_cw_q[i*CW_W+:CW_W];
-        mo_tag[i*TAG_W+:TAG_W] = mm_carry_tag_q[i*TAG_W+:TAG_W];
         if (i[AZD_POS_W-1:0] == mm_p) begin
           mo_cw[i*CW_W+AZD_CH_W+:4] = AZD_EOPF_NONE;
-          mo_tag[i*TAG_W+:TAG_W] = (mm_carry_cw_q[i*CW_W+CW_W-1-:2] == 2'b11) ? TAG_FULL : TAG_NONE;
+          mo_tag[i*TAG_W+:TAG_W] = mm_burst[i] ? TAG_FULL : TAG_NONE;
         end
       end else if ((mm_phase_q != 2'd0) || (mm_insert && (i >= mm_p))) begin
         mo_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_msg_q;
@@ -747,23 +740,6 @@ module azd_burst_pack (
       else if (mg_tx_valid && pk_mg_ready) pk_msg_v_q <= 1'b1;
       if (mg_tx_valid && pk_mg_ready) pk_msg_q <= mg_tx_data;
       pk_msg_xon_q <= fc_xon_msg;
-    end
-  end
-
-  // the held row is taken whole; only the words from the message position on are used
-  always @(posedge clk) begin
-    if (pk_adv && mm_insert) mm_carry_word_q <= hd_word;
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mm_carry_ctl_q <= {AZD_BEAT_WORDS{1'b1}};
-      mm_carry_cw_q  <= {AZD_BEAT_WORDS{IDLE_CW}};
-      mm_carry_tag_q <= {(AZD_BEAT_WORDS * TAG_W) {1'b0}};
-    end else if (pk_adv && mm_insert) begin
-      mm_carry_ctl_q <= hd_ctl;
-      mm_carry_cw_q  <= hd_cw;
-      mm_carry_tag_q <= hd_tag;
     end
   end
 
