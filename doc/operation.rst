@@ -73,9 +73,22 @@ recorded without further action. Any later change of the far side's EPOCH in
 a good diagnostic word with STATE aligned or up is a peer reset. The side
 then leaves UP, and the peer reset takes effect only once its own link is
 down, so no beat of the old epoch is accepted after the new epoch is known. A retrain
-keeps the epoch, so it is never mistaken for a reset.
+and a degrade keep the epoch, so they are never mistaken for a reset.
 
-On a peer reset the surviving side does the following:
+In D2D a link failure ends the epoch. A side that enters FAIL after it has
+settled an epoch takes the next epoch (its epoch plus one, modulo 8) in the
+same cycle and handles the change as a peer reset of its own. It sends the
+new epoch in EPOCH with STATE retrain until it reaches EXCHANGE, where it
+sends STATE aligned, and the far side then sees a peer reset. Both sides
+therefore start the new epoch with empty replay buffers and restarted
+sequence numbers, and no AXI request of the old epoch is executed after the
+link is up again. The price is that a failure is not lossless for packet
+channels. Beats in flight when the link failed are lost as at a reset, and
+partial packets are closed with the error flag. A C2C side keeps its epoch
+in FAIL.
+
+On a peer reset, and in D2D on its own entry to FAIL, a side does the
+following:
 
 * counts PEER_RESET and raises the PEER_RESET interrupt;
 * flushes its replay buffer and restarts its sequence numbers, as described
@@ -83,14 +96,17 @@ On a peer reset the surviving side does the following:
 * ends every outstanding requester transaction with SLVERR, empties the
   response buffer and drops the requests not yet sent;
 * drops the completer requests of the old epoch not yet issued, finishes
-  those already issued on ``m_axi`` and discards their responses;
+  those already issued on ``m_axi`` and discards their responses, and from
+  then on refuses requests whose tag names an earlier far epoch;
 * closes every partial packet on its egress ports with the error flag;
 * discards doorbell messages in flight.
 
 Bursts of a packet that was partly sent before the reset reach the reset
 side without their SOP, and that side starts an errored packet from them.
 Whole AXI request packets still in the transmit path carry the old far
-epoch, and the reset side's completer discards them.
+epoch or an old requester epoch in their tag, and the far completer discards
+them. Response packets still in the transmit path carry an old tag, and the
+far requester drops them before they enter its response buffer.
 
 Degrade
 -------
@@ -166,6 +182,8 @@ A retrain counts RETRAIN and raises the RETRAIN interrupt. The side drops
 block lock on every lane and runs LOCK, DESKEW and EXCHANGE again. The
 epoch, the replay buffer, the sequence numbers and the commit point are
 kept, and outstanding AXI transactions complete after the link is up again.
+An entry to FAIL is not a retrain in this sense. In D2D it ends the epoch,
+as described under reset epoch.
 A retrain request during a degrade starts the retrain at once.
 
 Receive errors
