@@ -15,6 +15,7 @@ module azd_link_mgr_chk #(
     input logic lm_echo,
     input logic lm_epoch_ok,
     input logic [2:0] lm_epoch,
+    input logic lm_fail_epoch,
     input logic lm_peer_reset
 );
 
@@ -60,9 +61,14 @@ module azd_link_mgr_chk #(
       lm_dsk_en
   ));
 
-  // the epoch is adopted once per reset
+  // the epoch is adopted once per reset, and steps by one on each entry to FAIL
   a_epoch_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(lm_epoch_ok) |-> $stable(lm_epoch));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(lm_epoch_ok) && !$past(lm_fail_epoch) |-> $stable(lm_epoch));
+
+  a_epoch_fail_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lm_fail_epoch |=> lm_epoch == $past(lm_epoch) + 3'd1);
 
   a_peer_reset_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) lm_peer_reset |=> !lm_peer_reset);
@@ -91,5 +97,6 @@ bind azd_link_mgr azd_link_mgr_chk #(
     .lm_echo      (lm_echo),
     .lm_epoch_ok  (lm_epoch_ok),
     .lm_epoch     (lm_epoch),
+    .lm_fail_epoch(lm_fail_epoch),
     .lm_peer_reset(lm_peer_reset)
 );

@@ -135,6 +135,7 @@ module azd_core (
   `include "azd_defs.vh"
   `include "azd_link.vh"
   `include "azd_regmap.vh"
+  `include "azd_axi_pkt.vh"
 
   localparam integer SEGS = 3;
   localparam integer SEGN_W = 5;
@@ -1191,6 +1192,7 @@ module azd_core (
       wire [AZD_BEAT_W-1:0] rsp_rd_data;
       wire [NW_W-1:0] rsp_rd_pop;
       wire rsp_flush;
+      wire [AZD_HDR_TAG_W-1:0] rsp_tag;
       // the response buffer is reserved by the requester, so its room and fill are not used
       /* verilator lint_off UNUSEDSIGNAL */
       wire rsp_room;
@@ -1217,6 +1219,7 @@ module azd_core (
           .cpl_req_words(cpl_req_words),
           .lm_peer_reset(lm_peer_reset),
           .lm_epoch(lm_epoch),
+          .lm_peer_epoch(lm_peer_epoch),
           .m_axi_awvalid(m_axi_awvalid),
           .m_axi_awready(m_axi_awready),
           .m_axi_awid(m_axi_awid),
@@ -1347,12 +1350,14 @@ module azd_core (
           .pb_rd_avail(rsp_rd_avail),
           .pb_rd_data(rsp_rd_data),
           .pb_rd_pop(rsp_rd_pop),
-          .pb_flush(rsp_flush)
+          .pb_flush(rsp_flush),
+          .pb_tag(rsp_tag)
       );
 
       azd_proto_rxbuf #(
           .CHANNEL(AZD_CH_AXI_RSP),
-          .ROWS(RSP_ROWS)
+          .ROWS(RSP_ROWS),
+          .TAG_CHECK(1)
       ) u_rsp_buf (
           .clk(clk),
           .rst_n(core_rst_n),
@@ -1374,7 +1379,8 @@ module azd_core (
           .pb_rd_data(rsp_rd_data),
           .pb_rd_eop(rsp_rd_eop),
           .pb_rd_pop(rsp_rd_pop),
-          .pb_flush(rsp_flush)
+          .pb_flush(rsp_flush),
+          .pb_tag(rsp_tag)
       );
 
       azd_proto_txq u_rsp_txq (

@@ -17,6 +17,7 @@ module azd_axi_cpl (
     cpl_req_words,
     lm_peer_reset,
     lm_epoch,
+    lm_peer_epoch,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -142,6 +143,7 @@ module azd_axi_cpl (
   output wire [CNT_W-1:0] cpl_req_words;
   input wire lm_peer_reset;
   input wire [AZD_HDR_EPOCH_W-1:0] lm_epoch;
+  input wire [AZD_HDR_EPOCH_W-1:0] lm_peer_epoch;
   output reg m_axi_awvalid;
   input wire m_axi_awready;
   output reg [ID_W-1:0] m_axi_awid;
@@ -221,7 +223,8 @@ module azd_axi_cpl (
       .pb_rd_data(cp_head),
       .pb_rd_eop(cp_head_eop),
       .pb_rd_pop(cp_pop),
-      .pb_flush(lm_peer_reset)
+      .pb_flush(lm_peer_reset),
+      .pb_tag({AZD_HDR_TAG_W{1'b0}})
   );
 
   // parser: a header and address, or one write data beat, per cycle
@@ -240,8 +243,10 @@ module azd_axi_cpl (
       !lm_peer_reset;
   wire cp_hdr_write = cp_hdr[HDR_WRITE];
 
-  // a request meant for an earlier epoch of this side is read and dropped, data beats included
-  wire cp_hdr_stale = (cp_hdr[AZD_HDR_EPOCH_LO+:AZD_HDR_EPOCH_W] != lm_epoch);
+  // a request meant for an earlier epoch of this side, or sent in an earlier epoch of the far
+  // side, is read and dropped with its data beats
+  wire cp_hdr_stale = (cp_hdr[AZD_HDR_EPOCH_LO+:AZD_HDR_EPOCH_W] != lm_epoch) ||
+      (cp_hdr[AZD_HDR_TAG_LO+AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] != lm_peer_epoch);
   wire cp_push_hdr = cp_take_hdr && !cp_hdr_stale;
   wire cp_push_beat = cp_take_beat && !cp_drop;
   wire cp_beat_last = (cp_beats_left == 1);

@@ -55,7 +55,8 @@ module azd_axi_req (
     pb_rd_avail,
     pb_rd_data,
     pb_rd_pop,
-    pb_flush
+    pb_flush,
+    pb_tag
 );
 
   // response buffer rows of 16 words
@@ -158,6 +159,7 @@ module azd_axi_req (
   input wire [AZD_BEAT_W-1:0] pb_rd_data;
   output wire [NW_W-1:0] pb_rd_pop;
   output wire pb_flush;
+  output wire [AZD_HDR_TAG_W-1:0] pb_tag;
 
   // reset gate, no address is taken while in reset
   reg rq_run_q;
@@ -437,5 +439,6 @@ module azd_axi_req (
   );
 
   assign pb_flush = rq_ev_peer;
+  assign pb_tag   = rq_tag;
 
 endmodule

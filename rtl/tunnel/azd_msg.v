@@ -28,6 +28,7 @@ module azd_msg (
 );
 
   `include "azd_defs.vh"
+  `include "azd_axi_pkt.vh"
 
   localparam integer SEGS = 3;
   localparam integer N_W = AZD_POS_W + 1;
@@ -111,7 +112,8 @@ module azd_msg (
       .pb_rd_data(mr_head),
       .pb_rd_eop(mr_head_eop),
       .pb_rd_pop({{N_W - 1{1'b0}}, mr_pop}),
-      .pb_flush(lm_peer_reset)
+      .pb_flush(lm_peer_reset),
+      .pb_tag({AZD_HDR_TAG_W{1'b0}})
   );
 
   // receive register

@@ -19,13 +19,17 @@ module azd_proto_rxbuf (
     pb_rd_data,
     pb_rd_eop,
     pb_rd_pop,
-    pb_flush
+    pb_flush,
+    pb_tag
 );
 
   `include "azd_defs.vh"
+  `include "azd_axi_pkt.vh"
 
   parameter integer CHANNEL = AZD_CH_AXI_REQ;
   parameter integer ROWS = 512;
+  // 1: a packet whose header tag is neither 0 nor pb_tag is dropped before it takes room
+  parameter integer TAG_CHECK = 0;
 
   localparam integer WORDS = AZD_BEAT_WORDS;
   localparam integer SEGS = 3;
@@ -62,6 +66,7 @@ module azd_proto_rxbuf (
   output reg [WORDS-1:0] pb_rd_eop;
   input wire [N_W-1:0] pb_rd_pop;
   input wire pb_flush;
+  input wire [AZD_HDR_TAG_W-1:0] pb_tag;
 
   // write pointer, fetch pointer, head position
   reg [ROW_W-1:0] pb_wr_row;
@@ -86,6 +91,8 @@ module azd_proto_rxbuf (
   reg wr_match;
   reg [N_W-1:0] wr_words;
   reg wr_tail_open;
+  reg [AZD_HDR_TAG_W-1:0] wr_hdr_tag;
+  reg wr_stale;
 
   always @* begin
     wr_open = pb_open;
@@ -93,7 +100,13 @@ module azd_proto_rxbuf (
     wr_tail_open = 1'b0;
     for (k = 0; k < SEGS; k = k + 1) begin
       wr_match = cw_valid && cw_seg_v[k] && (cw_seg_ch[k*AZD_CH_W+:AZD_CH_W] == CHANNEL[AZD_CH_W-1:0]);
-      wr_take[k] = wr_match && ((cw_seg_first[k] && cw_seg_sop[k]) || wr_open);
+
+      // stale packets never open, so their later bursts are dropped as orphans too
+      wr_hdr_tag = cw_data[cw_seg_lo[k*AZD_POS_W+:AZD_POS_W]*AZD_WORD_W+AZD_HDR_TAG_LO+:AZD_HDR_TAG_W];
+      wr_stale = (TAG_CHECK != 0) && (cw_seg_n[k*N_W+:N_W] != {N_W{1'b0}}) &&
+          (wr_hdr_tag != {AZD_HDR_TAG_W{1'b0}}) && (wr_hdr_tag != pb_tag);
+
+      wr_take[k] = wr_match && ((cw_seg_first[k] && cw_seg_sop[k] && !wr_stale) || wr_open);
       if (wr_take[k]) wr_open = !cw_seg_eop[k];
       wr_n[k] = wr_take[k] ? cw_seg_n[k*N_W+:N_W] : {N_W{1'b0}};
       wr_off[k] = wr_words;

@@ -3,6 +3,7 @@
 module tb;
 
   localparam int Words = 16;
+  localparam longint unsigned StaleBase = 64'h30_0000;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -18,6 +19,8 @@ module tb;
   logic cpl_room;
   logic [13:0] cpl_req_words;
   logic peer_reset;
+  logic [2:0] own_epoch;
+  logic [2:0] peer_epoch;
 
   // m_axi
   logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
@@ -54,7 +57,8 @@ module tb;
       .cpl_room(cpl_room),
       .cpl_req_words(cpl_req_words),
       .lm_peer_reset(peer_reset),
-      .lm_epoch(3'd0),
+      .lm_epoch(own_epoch),
+      .lm_peer_epoch(peer_epoch),
       .m_axi_awvalid(awvalid),
       .m_axi_awready(awready),
       .m_axi_awid(awid),
@@ -140,8 +144,10 @@ module tb;
   bit stream_sop[$];
   bit stream_eop[$];
 
+  // tag is the requester's epoch and generation; epoch is the EPOCH field, the completer's own
+  // epoch as the requester saw it
   function automatic void add_request(bit write, int id, int len, longint unsigned addr, int tag,
-                                      bit track = 1);
+                                      bit track = 1, int epoch = -1);
     longint unsigned hdr;
     req_t r;
     bit [511:0] d;
@@ -153,6 +159,7 @@ module tb;
     hdr[55:48] = 8'(len);
     hdr[47:45] = 3'd6;
     hdr[44:43] = 2'b01;
+    hdr[30:28] = (epoch < 0) ? own_epoch : 3'(epoch);
     hdr[27:22] = 6'(tag);
     first = stream.size();
     stream.push_back(hdr);
@@ -195,6 +202,26 @@ module tb;
     end
     r = '{write: write, id: id, len: len, addr: addr, tag: tag};
     sent.push_back(r);
+  endfunction
+
+  // a request the completer must refuse: meant for an earlier epoch of its own side, or sent
+  // in an earlier epoch of the requester side; its lines lie where no live request goes
+  int stale_count;
+  function automatic void add_stale(int kind);
+    bit write;
+    int gen;
+    write = $urandom_range(1);
+    gen = 1 + $urandom_range(6);
+    if (kind == 0)
+      add_request(write, $urandom_range(7), $urandom_range(20),
+                  StaleBase + 64'h1000 * $urandom_range(15) + 64 * $urandom_range(7),
+                  {peer_epoch, 3'(gen)}, 0, 3'(own_epoch - 3'd1 - 3'($urandom_range(6))));
+    else
+      add_request(write, $urandom_range(7), $urandom_range(20),
+                  StaleBase + 64'h1000 * $urandom_range(15) + 64 * $urandom_range(7),
+                  {3'(peer_epoch - 3'd1 - 3'($urandom_range(6))), 3'(gen)}, 0);
+    void'(sent.pop_back());
+    stale_count++;
   endfunction
 
   // beats: a burst word opens each burst of at most 32 words and closes the one before
@@ -286,6 +313,9 @@ module tb;
       // write data may arrive once its address is presented, before AWREADY
       if (awvalid && !aw_hold) aw_pres.push_back('{write: 1, id: awid, len: awlen, addr: awaddr, tag: 0});
       aw_hold <= awvalid && !awready;
+      if ((awvalid && awaddr >= StaleBase) || (arvalid && araddr >= StaleBase))
+        fail($sformatf("refused request issued: AW %0d %h, AR %0d %h", awvalid, awaddr, arvalid,
+                       araddr));
       if (awvalid && awready) begin
         aw_seen.push_back('{write: 1, id: awid, len: awlen, addr: awaddr, tag: 0});
         if (awsize != 3'd6 || awburst != 2'b01) fail("AW attributes not carried");
@@ -472,8 +502,11 @@ module tb;
     cw_valid = 0;
     cw_seg_v = 0;
     peer_reset = 0;
+    stale_count = 0;
+    own_epoch = (mode == 4) ? 3'd6 : 3'd0;
+    peer_epoch = (mode == 3) ? 3'd1 : 3'd3;
     // the reads of mode 2 see the lines the writes leave, so the writes come first
-    count = (mode == 0) ? 300 : (mode == 3) ? 150 : 64;
+    count = (mode == 0) ? 300 : (mode == 3) ? 150 : (mode == 4) ? 200 : 64;
     in_packet = 0;
     new_seen = 0;
     reset_cycle = 0;
@@ -481,13 +514,13 @@ module tb;
       bit write;
       int len;
       write = (mode == 1) ? 1 : (mode == 2) ? 0 : $urandom_range(1);
-      len   = (mode != 0) ? 15 : $urandom_range(20);
+      len   = (mode != 0 && mode != 4) ? 15 : $urandom_range(20);
       // reads use lines that no write touches, so their data does not depend on the order
       // in mode 3 the requests before the new epoch carry tags below 32 and are not tracked
       add_request(write, $urandom_range(7), len,
                   (write ? 64'h0 : 64'h10_0000) + 64'h1000 * $urandom_range(15
-                  ) + 64 * $urandom_range(7), (mode == 3) ? 1 + $urandom_range(30
-                  ) : 1 + $urandom_range(62), mode != 3);
+                  ) + 64 * $urandom_range(7), {peer_epoch, 3'(1 + $urandom_range(6))}, mode != 3);
+      if (mode == 4 && $urandom_range(2) == 0) add_stale($urandom_range(1));
     end
     repeat (5) @(posedge clk);
     rst_n <= 1;
@@ -496,7 +529,12 @@ module tb;
       @(posedge clk);
       peer_reset <= 0;
       if (mode == 3 && reset_cycle == 0 && packets_seen >= 30) begin
-        // new far epoch: the rest of the old stream never arrives, new requests follow
+        // new far epoch: it is seen first, the pulse follows once the link has been down a
+        // while, the rest of the old stream never arrives and new requests follow
+        cw_valid <= 0;
+        cw_seg_v <= 0;
+        peer_epoch <= 3'd5;
+        repeat (1 + $urandom_range(30)) @(posedge clk);
         peer_reset <= 1;
         reset_cycle = cycle;
         stream.delete();
@@ -510,7 +548,7 @@ module tb;
           write = $urandom_range(1);
           add_request(write, $urandom_range(7), $urandom_range(20),
                       (write ? 64'h20_0000 : 64'h10_0000) + 64'h1000 * $urandom_range(15
-                      ) + 64 * $urandom_range(7), 32 + $urandom_range(31));
+                      ) + 64 * $urandom_range(7), {3'd5, 3'(1 + $urandom_range(6))});
         end
         @(posedge clk);
         peer_reset <= 0;
@@ -567,6 +605,10 @@ module tb;
       fail("write data rate below 0.9 beats per cycle");
     if (mode == 2 && 1000 * r_beats / (r_last_cycle - r_first + 1) < 900)
       fail("read data rate below 0.9 beats per cycle");
+    if (mode == 4) begin
+      if (stale_count == 0) fail("no request to refuse");
+      $display("%0d requests refused", stale_count);
+    end
     $display("%0d requests answered", packets_seen);
     if (errors == 0) $display("TEST PASSED");
     $finish;

@@ -63,6 +63,7 @@ module tb;
   logic [1023:0] pb_data = 0;
   logic [4:0] pb_pop;
   logic pb_flush;
+  logic [5:0] pb_tag;
 
   azd_axi_req dut (
       .clk(clk),
@@ -121,7 +122,8 @@ module tb;
       .pb_rd_avail(pb_avail),
       .pb_rd_data(pb_data),
       .pb_rd_pop(pb_pop),
-      .pb_flush(pb_flush)
+      .pb_flush(pb_flush),
+      .pb_tag(pb_tag)
   );
 
   task automatic fail(string msg);

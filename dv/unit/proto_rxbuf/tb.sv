@@ -2,7 +2,15 @@
 
 module tb;
 
+`ifdef RXBUF_TAG
+  // response buffer: packets of another tag are dropped before they take room
+  localparam int Channel = 65;
+  localparam int TagCheck = 1;
+`else
   localparam int Channel = 64;
+  localparam int TagCheck = 0;
+`endif
+  localparam logic [5:0] LiveTag = 6'o53;
 `ifdef RXBUF_ROWS
   localparam int Rows = `RXBUF_ROWS;
 `else
@@ -31,7 +39,8 @@ module tb;
 
   azd_proto_rxbuf #(
       .CHANNEL(Channel),
-      .ROWS(Rows)
+      .ROWS(Rows),
+      .TAG_CHECK(TagCheck)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -53,7 +62,8 @@ module tb;
       .pb_rd_data(pb_rd_data),
       .pb_rd_eop(pb_rd_eop),
       .pb_rd_pop(pb_rd_pop),
-      .pb_flush(pb_flush)
+      .pb_flush(pb_flush),
+      .pb_tag(LiveTag)
   );
 
   // link tokens: a control word closes the open burst and may open one, a data word belongs
@@ -64,6 +74,7 @@ module tb;
     bit open;
     int ch;
     bit sop;
+    bit keep;
     longint unsigned word;
   } token_t;
 
@@ -75,6 +86,8 @@ module tb;
   int errors;
   longint unsigned serial;
   int packets;
+  int stale_packets;
+  int stale_words;
   int sent_words;
   int delivered;
   int placed;
@@ -92,7 +105,8 @@ module tb;
   // the next opening word or by a word of its own
   function automatic void make_packets(int count);
     int words, left, burst, ch;
-    bit first, pending, pending_eop;
+    bit first, pending, pending_eop, stale;
+    logic [5:0] tag;
     token_t t;
     pending = 0;
     pending_eop = 0;
@@ -100,11 +114,27 @@ module tb;
       ch = ($urandom_range(2) == 0) ? Other : Channel;
       words = 1 + $urandom_range(max_packet - 1);
       left = words;
+
+      // header tag: mostly current, sometimes 0 (taken as current), sometimes another tag
+      tag = LiveTag;
+      stale = 0;
+      if (TagCheck != 0 && ch == Channel) begin
+        case ($urandom_range(9))
+          0, 1, 2: begin
+            do tag = 6'($urandom_range(63)); while (tag == 0 || tag == LiveTag);
+            stale = 1;
+            stale_packets++;
+            stale_words += words;
+          end
+          3: tag = 0;
+          default: ;
+        endcase
+      end
       first = 1;
       while (left > 0) begin
         burst = (left > 32) ? 32 : left;
         if (pending && $urandom_range(3) == 0) begin
-          t = '{ctrl: 1, close_eop: pending_eop, open: 0, ch: 0, sop: 0, word: 0};
+          t = '{ctrl: 1, close_eop: pending_eop, open: 0, ch: 0, sop: 0, keep: 0, word: 0};
           tokens.push_back(t);
           pending = 0;
         end
@@ -114,6 +144,7 @@ module tb;
             open: 1,
             ch: ch,
             sop: first,
+            keep: 0,
             word: 0
         };
         tokens.push_back(t);
@@ -126,10 +157,12 @@ module tb;
               open: 0,
               ch: ch,
               sop: 0,
+              keep: (ch == Channel) && !stale,
               word: {ch[7:0], serial[55:0]}
           };
+          if (first && i == 0) t.word[27:22] = tag;
           tokens.push_back(t);
-          if (ch == Channel) begin
+          if (t.keep) begin
             expect_words.push_back(t.word);
             sent_words++;
             expect_eop.push_back(left - i == 1);
@@ -141,7 +174,7 @@ module tb;
         pending_eop = (left == 0);
       end
     end
-    t = '{ctrl: 1, close_eop: pending_eop, open: 0, ch: 0, sop: 0, word: 0};
+    t = '{ctrl: 1, close_eop: pending_eop, open: 0, ch: 0, sop: 0, keep: 0, word: 0};
     tokens.push_back(t);
   endfunction
 
@@ -179,7 +212,7 @@ module tb;
       end
       if (tokens[0].ctrl && tokens[0].open && seg == 2) begin
         // no slot left: close here and open in a later beat
-        t = '{ctrl: 1, close_eop: tokens[0].close_eop, open: 0, ch: 0, sop: 0, word: 0};
+        t = '{ctrl: 1, close_eop: tokens[0].close_eop, open: 0, ch: 0, sop: 0, keep: 0, word: 0};
         tokens[0].close_eop = 0;
       end else t = tokens.pop_front();
       if (t.ctrl) begin
@@ -203,7 +236,7 @@ module tb;
         data[64*pos+:64] = 64'hc0c0_0000_0000_0000 | pos;
       end else begin
         data[64*pos+:64] = t.word;
-        if (t.ch == Channel) begin
+        if (t.keep) begin
           placed++;
           last_placed_eop = t.close_eop;
         end
@@ -236,6 +269,8 @@ module tb;
     delivered = 0;
     sent_words = 0;
     serial = 0;
+    stale_packets = 0;
+    stale_words = 0;
     cw_valid = 0;
     cw_abort = 0;
     cw_seg_err = 0;
@@ -303,6 +338,10 @@ module tb;
              sent_words, Rows);
     if (delivered == 0) fail("no words delivered");
     if (flush_every != 0) $display("%0d flushes", flushes);
+    if (TagCheck != 0) begin
+      $display("%0d packets of %0d words with another tag dropped", stale_packets, stale_words);
+      if (stale_packets == 0) fail("no packet with another tag");
+    end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
