@@ -22,6 +22,7 @@ rtl/checkers/azd_rx_lists_chk.sv
 rtl/checkers/azd_rx_reasm_chk.sv
 rtl/checkers/azd_rx_rowpool_chk.sv
 rtl/checkers/azd_proto_txq_chk.sv
+rtl/checkers/azd_axi_hs_chk.sv
 rtl/checkers/azd_axi_req_chk.sv
 rtl/checkers/azd_proto_rxbuf_chk.sv
 rtl/checkers/azd_axi_cpl_chk.sv

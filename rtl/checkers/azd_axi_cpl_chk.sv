@@ -20,6 +20,7 @@ module azd_axi_cpl_chk (
     input logic bvalid,
     input logic bready,
     input logic [5:0] bid,
+    input logic [1:0] bresp,
     input logic arvalid,
     input logic arready,
     input logic [5:0] arid,
@@ -34,6 +35,8 @@ module azd_axi_cpl_chk (
     input logic rvalid,
     input logic rready,
     input logic [5:0] rid,
+    input logic [511:0] rdata,
+    input logic [1:0] rresp,
     input logic rlast,
     input logic peer_reset,
     input logic [4:0] head_pop,
@@ -62,19 +65,26 @@ module azd_axi_cpl_chk (
   assert property (disable iff (1'b0) !rst_n && reset_seen |-> !awvalid && !wvalid && !arvalid &&
       !bready && !rready);
 
-  // handshake stability
-  a_aw_hold :
-  assert property (awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
-  ));
-
-  a_w_hold :
-  assert property (wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
-
-  a_ar_hold :
-  assert property (arvalid && !arready |=> arvalid && $stable(
-      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
-  ));
+  // handshake stability, the memory's responses included
+  azd_axi_hs_chk u_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .aw({awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}),
+      .wvalid(wvalid),
+      .wready(wready),
+      .w({wdata, wstrb, wlast}),
+      .bvalid(bvalid),
+      .bready(bready),
+      .b({bid, bresp}),
+      .arvalid(arvalid),
+      .arready(arready),
+      .ar({arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}),
+      .rvalid(rvalid),
+      .rready(rready),
+      .r({rid, rdata, rresp, rlast})
+  );
 
   // model of the port: accepted writes awaiting data, and transactions per ID
   int aw_beats[$];
@@ -191,6 +201,7 @@ bind azd_axi_cpl azd_axi_cpl_chk u_axi_cpl_chk (
     .bvalid(m_axi_bvalid),
     .bready(m_axi_bready),
     .bid(m_axi_bid),
+    .bresp(m_axi_bresp),
     .arvalid(m_axi_arvalid),
     .arready(m_axi_arready),
     .arid(m_axi_arid),
@@ -205,6 +216,8 @@ bind azd_axi_cpl azd_axi_cpl_chk u_axi_cpl_chk (
     .rvalid(m_axi_rvalid),
     .rready(m_axi_rready),
     .rid(m_axi_rid),
+    .rdata(m_axi_rdata),
+    .rresp(m_axi_rresp),
     .rlast(m_axi_rlast),
     .peer_reset(lm_peer_reset),
     .head_pop(cp_pop),

@@ -65,23 +65,26 @@ module azd_axi_req_chk #(
 
   default disable iff (!rst_n || !reset_seen);
 
-  // handshakes of the local master hold still until taken
-  a_aw_hold :
-  assert property (awvalid && !awready |=> awvalid && $stable(
-      {awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}
-  ));
-  a_w_hold :
-  assert property (wvalid && !wready |=> wvalid && $stable({wdata, wstrb, wlast}));
-  a_ar_hold :
-  assert property (arvalid && !arready |=> arvalid && $stable(
-      {arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}
-  ));
-
-  // and so do the responses of the requester
-  a_b_hold :
-  assert property (bvalid && !bready |=> bvalid && $stable({bid, bresp}));
-  a_r_hold :
-  assert property (rvalid && !rready |=> rvalid && $stable({rid, rdata, rresp, rlast}));
+  // handshake stability, the local master's requests included
+  azd_axi_hs_chk u_hs (
+      .clk(clk),
+      .rst_n(rst_n && reset_seen),
+      .awvalid(awvalid),
+      .awready(awready),
+      .aw({awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos}),
+      .wvalid(wvalid),
+      .wready(wready),
+      .w({wdata, wstrb, wlast}),
+      .bvalid(bvalid),
+      .bready(bready),
+      .b({bid, bresp}),
+      .arvalid(arvalid),
+      .arready(arready),
+      .ar({arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos}),
+      .rvalid(rvalid),
+      .rready(rready),
+      .r({rid, rdata, rresp, rlast})
+  );
 
   // queue writes and response buffer reads stay within their limits
   a_pq_write_ready :
