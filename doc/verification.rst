@@ -110,7 +110,8 @@ fc             chunk order, reset-calendar loss, calendar age, thresholds and
 oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
                domain alone
 link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
-               freeze, retrain
+               freeze, retrain, and a failure after bring-up that steps the
+               failing side's epoch and is seen once on each side
 regs           every register's reset value and access type, PSLVERR cases,
                counter saturation and clear, W1C, ``irq``
 proto_rxbuf    every word and end flag of one channel against the sent stream,
@@ -119,14 +120,19 @@ proto_rxbuf    every word and end flag of one channel against the sent stream,
                mid-packet with the rest of the cut packet dropped, and the room
                rule
                of the commit guard, on buffers of 8 rows and of 6 rows
-               (``proto_rxbuf_odd``, a depth that is not a power of two)
+               (``proto_rxbuf_odd``, a depth that is not a power of two), and
+               the channel 65 tag check (``proto_rxbuf_tag``), where packets
+               of another tag and their later bursts never enter the buffer
 axi_cpl        requests in bursts of up to 32 words, responses against a
                reference memory per direction and ID, request tag and BRESP
                and RRESP returned, random ready on every channel, and the data
                rates of 16-beat writes and reads with an always-ready memory,
                and a new far epoch in mid-traffic: no response of the old
                epoch starts after it, every issued transaction is finished on
-               ``m_axi`` and every request of the new epoch is answered
+               ``m_axi`` and every request of the new epoch is answered, and
+               requests meant for an earlier epoch of the completer's side or
+               sent in an earlier epoch of the far side mixed into the stream,
+               none of which reaches ``m_axi``
 =============  =================================================================
 
 Top-level tests
