@@ -133,6 +133,11 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                requests meant for an earlier epoch of the completer's side or
                sent in an earlier epoch of the far side mixed into the stream,
                none of which reaches ``m_axi``
+axi_req        random transactions on ``s_axi`` against a far completer model,
+               reservations, SLVERR paths of a peer reset, a link failure and
+               an own reset, and a failure that ends the epoch as the link
+               manager does in D2D: no request answered with SLVERR is
+               executed after the link is up again
 =============  =================================================================
 
 Top-level tests

@@ -14,7 +14,7 @@ module tb;
   int seed;
   int n_txn;
   bit rate_test;
-  int fail_mode;  // 0 none, 1 peer reset, 2 link failure, 3 own reset
+  int fail_mode;  // 0 none, 1 peer reset, 2 link failure, 3 own reset, 4 failure ending the epoch
 
   // ports
   logic awvalid = 0, awready;
@@ -51,6 +51,8 @@ module tb;
   logic rlast;
   logic link_up = 0, link_fail = 0, peer_reset = 0;
   logic [2:0] own_epoch = 1, far_epoch = 1;
+  // the own epoch as the far side last saw it, which its completer requires in the tag
+  logic [2:0] far_seen_own = 1;
   logic [11:0] rec_bytes;
   logic rec_end, rec_sop;
   logic take_valid = 0;
@@ -462,7 +464,7 @@ module tb;
     write = hdr[63];
     n = int'(addr[47:32]);
     if (!txns.exists(n)) fail($sformatf("request for unknown txn %0d", n));
-    if (hdr[30:28] != far_epoch) begin
+    if (hdr[30:28] != far_epoch || hdr[27:25] != far_seen_own) begin
       far_refused++;
       for (int i = 2; i < words; i++) void'(link_words.pop_front());
       return;
@@ -627,6 +629,27 @@ module tb;
     link_up <= 1;
   endtask
 
+  // as the link manager does in D2D: the failing side steps its epoch and starts the new one
+  // a cycle later, and the far side learns the epoch when the link returns
+  task automatic fail_epoch_event();
+    @(posedge clk);
+    link_up   <= 0;
+    link_fail <= 1;
+    own_epoch <= own_epoch + 1;
+    mark_open_failed();
+    repeat (2) @(posedge clk);
+    peer_reset <= 1;
+    @(posedge clk);
+    peer_reset <= 0;
+    repeat (1500) @(posedge clk);
+    link_fail <= 0;
+    repeat (100) @(posedge clk);
+    far_seen_own <= own_epoch;
+    $display("failure ending the epoch at cycle %0d, %0d far responses pending", cycle,
+             far_pend.size());
+    link_up <= 1;
+  endtask
+
   task automatic own_reset_event();
     // the far side keeps its pending responses, which arrive after the reset with the old tag
     do @(posedge clk); while (far_pend.size() < 3);
@@ -638,6 +661,7 @@ module tb;
     own_epoch <= own_epoch + 1;
     rst_n <= 1;
     repeat (100) @(posedge clk);
+    far_seen_own <= own_epoch;
     link_up   <= 1;
     master_on <= 1;
   endtask
@@ -707,6 +731,7 @@ module tb;
         case (fail_mode)
           1: peer_reset_event();
           2: link_fail_event();
+          4: fail_epoch_event();
           default: own_reset_event();
         endcase
         issue_writes += 60;
@@ -715,7 +740,7 @@ module tb;
       wait_idle(400000);
     end
     repeat (300) @(posedge clk);
-    if (fail_mode == 1 && executed_after_slverr != 0)
+    if ((fail_mode == 1 || fail_mode == 4) && executed_after_slverr != 0)
       fail($sformatf("%0d requests executed after their SLVERR", executed_after_slverr));
     if (dut.rq_resv_q != 0) fail($sformatf("reservation %0d left at the end", dut.rq_resv_q));
     if (dut.rq_out_q != 0)
@@ -726,7 +751,9 @@ module tb;
         stale_seen, buf_max);
     $display("failure paths: pad writes %0d, fill beats %0d, walk B %0d, walk R beats %0d",
              pad_writes, fill_beats, walk_b, walk_r);
-    if (fail_mode >= 2 && stale_seen == 0) fail("no stale response reached the requester");
+    if ((fail_mode == 2 || fail_mode == 3) && stale_seen == 0)
+      fail("no stale response reached the requester");
+    if (fail_mode == 4 && far_refused == 0) fail("no request of the ended epoch reached the far side");
     $display("TEST PASSED");
     $finish;
   end
