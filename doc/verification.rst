@@ -27,7 +27,8 @@ models:
 * AXI4-Stream source and sink models per port, with random TVALID and TREADY
   gaps, random ``chan_ready`` patterns and stalled channels;
 * AXI4 master and slave models with random IDs, lengths, sizes and delays,
-  and a memory behind the slave;
+  and a memory behind the slave, which can interleave the read data of up to
+  ``+axi_interleave=N`` reads of different IDs in a random pattern;
 * for the C2C build, an out-of-band pin model that runs each side's
   ``fc_clk`` at its own offset from 90 MHz with drift and a random phase,
   corrupts one bit of a round, removes FC_SYNC for a round, checks every
@@ -64,6 +65,9 @@ These are checked in every top-level test:
 * every AXI transaction completes exactly once, with OKAY or the response of
   the memory unless the model predicts SLVERR, and same-ID responses return
   in request order;
+* per requester tag, the response words sent on channel 65 never exceed the
+  response words of the requests sent on channel 64 with that tag, counted
+  from the first sending of each beat;
 * every doorbell is delivered once and in order;
 * every egress transfer follows the TKEEP, TLAST and TUSER rules of
   :doc:`interface`, and no port accepts a transfer while its domain is in
@@ -193,6 +197,16 @@ top_axi_random           random reads and writes both ways over  invariants, eac
                          traffic on every channel
 top_link_fail_axi        nine lanes stick each way with AXI in   SLVERR as predicted, new requests
                          flight, then recover                    never sent, tunnel works again
+top_axi_read_interleave  random reads and writes both ways with  invariants, each completer memory
+                         both memories interleaving read data    equal to the model, interleaved
+                         of up to 4 or 8 reads                   beats seen at both memories
+top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, no request
+                         nine lanes stick each way, then the     answered SLVERR issued after the
+                         lanes return                            link is up again, each memory
+                                                                 equal to the model byte for byte
+top_peer_reset_resp      a side is reset while long reads are    no hang, new reads of the same IDs
+                         in flight both ways and read data is    get their own data, no response
+                         taken slowly                            exceeds the words its tag reserved
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle

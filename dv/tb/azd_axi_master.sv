@@ -83,6 +83,12 @@ module azd_axi_master
   longint unsigned created;
   int errors;
 
+  // cycle of the first SLVERR of each transaction that its memory would not have answered with SLVERR,
+  // and the writes answered, for the tests that follow what the far completer executed
+  longint unsigned slverr_cycle[int unsigned];
+  bit log_writes;
+  azd_axi_txn writes_done[$];
+
   // b and r as last seen stalled, for the stability check
   bit b_stalled;
   bit r_stalled;
@@ -103,6 +109,7 @@ module azd_axi_master
     decerr_permille = 40;
     id_range = Ids;
     max_active = 48;
+    log_writes = 0;
     w_beat = 0;
     in_flight = 0;
     cycle = 0;
@@ -417,7 +424,9 @@ module azd_axi_master
           fail($sformatf("BID %0d with no write of that ID outstanding", bid));
         else begin
           t = b_wait[bid].pop_front();
+          if (bresp == AxiSlvErr && axi_memory_resp(t) != AxiSlvErr) slverr_cycle[t.tag] = cycle;
           refm.axi_write_response(t, bresp, cycle);
+          if (log_writes) writes_done.push_back(t);
           writes++;
           in_flight--;
         end
@@ -446,6 +455,8 @@ module azd_axi_master
           fail($sformatf("RID %0d with no read of that ID outstanding", rid));
         else begin
           t = r_wait[rid][0];
+          if (rresp == AxiSlvErr && axi_memory_resp(t) != AxiSlvErr && !slverr_cycle.exists(t.tag))
+            slverr_cycle[t.tag] = cycle;
           refm.axi_read_beat(t, rdata, rresp, rlast, cycle);
           if (t.completed) begin
             void'(r_wait[rid].pop_front());

@@ -53,6 +53,25 @@ module azd_axi_slave
   bit reorder;
   bit hold_reads;
 
+  // read data interleaving: up to interleave_depth reads of different IDs return beats in a random
+  // pattern, each beat staying with the read of the previous one at interleave_stay_permille
+  int interleave_depth;
+  int interleave_stay_permille;
+  int depth_now;
+  longint unsigned interleaved_beats;
+  int active_max;
+
+  // issue log for the tests that check what a completer executed and when
+  typedef struct {
+    azd_axi_txn sent;
+    int beat;
+    bit [AZD_AXI_DATA_W-1:0] data;
+    bit [AZD_AXI_STRB_W-1:0] strb;
+    longint unsigned cycle;
+  } issue_t;
+  bit log_issues;
+  issue_t issue_log[$];
+
   bit [7:0] memory[longint unsigned];
 
   // requests as issued here, each paired with the transaction its requester sent
@@ -61,7 +80,10 @@ module azd_axi_slave
     azd_axi_txn sent;
   } request_t;
   request_t writes_open[$];
-  request_t read_now;
+  request_t reads_active[$];
+  int active_beat[$];
+  int presented;
+  int last_id;
 
   // requests and write beats wait for the falling edge to be checked, so that a requester model that
   // registers a request at the same rising edge is seen first
@@ -74,9 +96,7 @@ module azd_axi_slave
   } check_t;
   check_t to_check[$];
   azd_axi_txn w_matched[$];
-  bit reading;
   int w_beat;
-  int r_beat;
   azd_axi_txn b_queue[$];
 
   longint unsigned cycle;
@@ -103,9 +123,17 @@ module azd_axi_slave
     rvalid_permille = 1000;
     reorder = 0;
     hold_reads = 0;
-    reading = 0;
+    interleave_depth = 1;
+    void'($value$plusargs("axi_interleave=%d", interleave_depth));
+    if (interleave_depth < 1) interleave_depth = 1;
+    interleave_stay_permille = 300;
+    depth_now = interleave_depth;
+    interleaved_beats = 0;
+    active_max = 0;
+    log_issues = 0;
     w_beat = 0;
-    r_beat = 0;
+    presented = -1;
+    last_id = -1;
     cycle = 0;
     writes = 0;
     reads = 0;
@@ -207,6 +235,24 @@ module azd_axi_slave
   request_t r_pairs[$];
   bit [AZD_AXI_DATA_W+AZD_AXI_STRB_W:0] w_buffer[$];
 
+  // the next read to start: none of an ID already returning data, and none behind an older read of its ID
+  function automatic int pick_read();
+    int first;
+    bit usable;
+    if (r_pending.size() == 0) return -1;
+    first = reorder ? $urandom_range(r_pending.size() - 1) : 0;
+    for (int step = 0; step < r_pending.size(); step++) begin
+      int i;
+      i = (first + step) % r_pending.size();
+      usable = 1;
+      foreach (reads_active[k]) if (reads_active[k].seen.id == r_pending[i].id) usable = 0;
+      for (int k = 0; k < i; k++) if (r_pending[k].id == r_pending[i].id) usable = 0;
+      if (usable) return i;
+      if (!reorder) return -1;
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     request_t request;
     azd_axi_txn t;
@@ -225,9 +271,10 @@ module azd_axi_slave
       b_queue.delete();
       r_pending.delete();
       r_pairs.delete();
-      reading = 0;
-      w_beat  = 0;
-      r_beat  = 0;
+      reads_active.delete();
+      active_beat.delete();
+      presented = -1;
+      w_beat = 0;
       bvalid  <= 0;
       rvalid  <= 0;
       awready <= 0;
@@ -300,31 +347,43 @@ module azd_axi_slave
         ar_count++;
       end
 
-      // read data, one read at a time, beats from the memory as it is when they are sent
+      // read data, beats from the memory as it is when they are sent
       if (rvalid && rready) begin
         r_beats++;
-        if (r_beat == read_now.seen.beats) begin
-          reading = 0;
-          r_beat  = 0;
+        if (rlast) begin
+          reads_active.delete(presented);
+          active_beat.delete(presented);
           reads++;
+          if (reads_active.size() == 0) depth_now = 1 + $urandom_range(interleave_depth - 1);
         end
       end
       if (!(rvalid && !rready)) begin
-        if (!reading && r_pending.size() > 0 && !hold_reads) begin
-          index = pick_next(r_pending);
-          read_now = r_pairs[index];
+        while (reads_active.size() < depth_now && !hold_reads) begin
+          index = pick_read();
+          if (index < 0) break;
+          reads_active.push_back(r_pairs[index]);
+          active_beat.push_back(0);
           r_pending.delete(index);
           r_pairs.delete(index);
-          reading = 1;
-          r_beat  = 0;
         end
-        if (reading && r_beat < read_now.seen.beats && $urandom_range(999) < rvalid_permille) begin
+        if (reads_active.size() > active_max) active_max = reads_active.size();
+        if (reads_active.size() > 0 && $urandom_range(999) < rvalid_permille) begin
+          if (!(rvalid && presented >= 0 && presented < reads_active.size() &&
+                reads_active[presented].seen.id == last_id &&
+                $urandom_range(
+                  999
+              ) < interleave_stay_permille))
+            presented = $urandom_range(reads_active.size() - 1);
+          t = reads_active[presented].seen;
+          if (rvalid && last_id >= 0 && t.id != last_id && active_beat[presented] > 0)
+            interleaved_beats++;
           rvalid <= 1;
-          rid <= read_now.seen.id;
-          rdata <= read_beat(read_now.seen, r_beat);
-          rresp <= axi_memory_resp(read_now.seen);
-          rlast <= r_beat == read_now.seen.beats - 1;
-          r_beat++;
+          rid <= t.id;
+          rdata <= read_beat(t, active_beat[presented]);
+          rresp <= axi_memory_resp(t);
+          rlast <= active_beat[presented] == t.beats - 1;
+          last_id = t.id;
+          active_beat[presented]++;
         end else rvalid <= 0;
       end
       // the completer keeps at most 32 requests outstanding
@@ -349,8 +408,11 @@ module azd_axi_slave
       if (entry.beat < 0) begin
         sent = refm.cpl_request(DIR, entry.seen, cycle);
         if (entry.seen.write) w_matched.push_back(sent);
+        if (log_issues && sent != null) issue_log.push_back('{sent, -1, '0, '0, cycle});
       end else begin
         sent = w_matched[0];
+        if (log_issues && sent != null)
+          issue_log.push_back('{sent, entry.beat, entry.data, entry.strb, cycle});
         if (sent != null)
           refm.cpl_write_beat(sent, entry.beat, entry.data, entry.strb, entry.last, cycle);
         else if (entry.last != (entry.beat == entry.seen.beats - 1))

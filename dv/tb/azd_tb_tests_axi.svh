@@ -230,7 +230,8 @@ function automatic bit axi_test_selected();
   return selected("selftest_axi") || selected("top_axi_random") || selected("top_xoff_axi") || selected("top_peer_reset_axi") ||
       selected("top_link_fail_axi") || selected("top_msg_order") || selected("top_msg_latency") ||
       selected("top_axi_rate_write") || selected("top_axi_rate_read") || selected("top_axi_rate_loaded") ||
-      selected("top_single_channel_64");
+      selected("top_single_channel_64") || selected("top_axi_read_interleave") || selected("top_link_fail_inflight") ||
+      selected("top_peer_reset_resp");
 endfunction
 
 // random gaps and ready rates on all five channels of both AXI ports and on the doorbells
@@ -840,6 +841,600 @@ task automatic test_one_channel(int bytes, real target);
   finish_test();
 endtask
 
+// tunnel packets as the link carries them, from the first sending of each numbered beat. Each side's
+// stream holds the requests of its own requester on channel 64 and the responses for the far requester on
+// channel 65. A requester stores only responses that carry its current tag, and the tag of a request
+// names the response words reserved for it, so per tag the response words sent never exceed the response
+// words of the requests sent. Responses of an ended epoch are dropped at the response buffer input and
+// are only counted.
+localparam int TunnelHdrWrite = 63;
+localparam int TunnelHdrLenLo = 48;
+localparam int TunnelHdrTagLo = 22;
+localparam int TunnelTags = 64;
+
+// per requester: response words its requests called for and response words it was sent, per tag
+int unsigned tl_req_words[2][TunnelTags];
+int unsigned tl_resp_words[2][TunnelTags];
+bit tl_tag_seen[2][TunnelTags];
+bit tl_retired[2][TunnelTags];
+int tl_current_tag[2];
+longint unsigned tl_requests[2];
+longint unsigned tl_responses[2];
+longint unsigned tl_resp_total[2];
+longint unsigned tl_late_words[2];
+
+// per stream: epoch pair in the diagnostic words, numbering, open burst, packet position
+bit [5:0] tl_epochs[2];
+longint unsigned tl_up_cycle[2];
+bit tl_wait[2] = '{1, 1};
+int tl_next_new[2];
+int tl_seq[2];
+bit tl_burst_open[2];
+int tl_burst_channel[2];
+int tl_req_left[2];
+int tl_resp_left[2];
+int tl_resp_tag[2];
+bit tl_resp_flagged[2];
+bit tl_both_active_q = 0;
+
+// a new epoch (a reset, or a side entering FAIL) retires every tag sent so far, and the stream of a side
+// that restarts its numbers waits for the REPLAY_START that opens the new numbering
+function automatic void tunnel_epoch_end(int s);
+  for (int r = 0; r < 2; r++)
+  for (int t = 0; t < TunnelTags; t++) if (tl_tag_seen[r][t]) tl_retired[r][t] = 1;
+  tl_wait[s] = 1;
+endfunction
+
+// own and peer epoch that side s sends, from its lowest locked lane
+function automatic bit [5:0] sent_epochs(int s);
+  for (int l = 0; l < Lanes; l++)
+  if (s == 0 ? mon_ab.locked[l] && mon_ab.diag_fields_valid[l] : mon_ba.locked[l] && mon_ba.diag_fields_valid[l])
+    return s == 0 ? mon_ab.diag_fields[l][5:0] : mon_ba.diag_fields[l][5:0];
+  return tl_epochs[s];
+endfunction
+
+function automatic void tunnel_stream_restart(int s);
+  tl_burst_open[s] = 0;
+  tl_req_left[s] = 0;
+  tl_resp_left[s] = 0;
+  tl_resp_flagged[s] = 0;
+endfunction
+
+function automatic void tunnel_data_word(int s, bit [63:0] word);
+  int r;
+  int tag;
+  int beats;
+  if (!tl_burst_open[s]) return;
+  if (tl_burst_channel[s] == AZD_CH_AXI_REQ) begin
+    if (tl_req_left[s] == 0) begin
+      tag = int'(word[TunnelHdrTagLo+:6]);
+      beats = int'(word[TunnelHdrLenLo+:8]) + 1;
+      tl_req_left[s] = word[TunnelHdrWrite] ? 1 + 9 * beats : 1;
+      if (tl_retired[s][tag]) begin
+        tl_retired[s][tag] = 0;
+        tl_req_words[s][tag] = 0;
+        tl_resp_words[s][tag] = 0;
+      end
+      tl_req_words[s][tag] += word[TunnelHdrWrite] ? 1 : 1 + 9 * beats;
+      tl_tag_seen[s][tag] = 1;
+      tl_current_tag[s] = tag;
+      tl_requests[s]++;
+    end else tl_req_left[s]--;
+  end else if (tl_burst_channel[s] == AZD_CH_AXI_RSP) begin
+    r = 1 - s;
+    if (tl_resp_left[s] == 0) begin
+      tl_resp_tag[s] = int'(word[TunnelHdrTagLo+:6]);
+      beats = int'(word[TunnelHdrLenLo+:8]) + 1;
+      tl_resp_left[s] = word[TunnelHdrWrite] ? 1 : 1 + 9 * beats;
+      tl_resp_flagged[s] = 0;
+      tl_responses[r]++;
+    end
+    tl_resp_left[s]--;
+    tag = tl_resp_tag[s];
+    tl_resp_words[r][tag]++;
+    tl_resp_total[r]++;
+    if (tl_retired[r][tag]) tl_late_words[r]++;
+    else if (tag != 0 && tl_resp_words[r][tag] > tl_req_words[r][tag] && !tl_resp_flagged[s]) begin
+      check_fail($sformatf(
+                 "requester %0d is sent %0d response words with tag %h, its requests reserved %0d",
+                 r, tl_resp_words[r][tag], tag, tl_req_words[r][tag]));
+      tl_resp_flagged[s] = 1;
+    end
+  end
+endfunction
+
+function automatic void tunnel_beat(int s, bit [AZD_BEAT_W-1:0] data, bit [AZD_BEAT_WORDS-1:0] ctrl);
+  bit [63:0] word;
+  bit [2:0] kind;
+  bit fresh;
+  if (ctrl == '1 && data[AZD_CW_KIND_HI:AZD_CW_KIND_LO] == AZD_CW_LINK) begin
+    if (data[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO] == AZD_LTYPE_REPLAY_START) begin
+      tl_seq[s] = int'(data[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO]);
+      if (tl_wait[s] && tl_both_active_q) begin
+        tl_wait[s] = 0;
+        tl_up_cycle[s] = cycle;
+        tl_next_new[s] = tl_seq[s];
+        tunnel_stream_restart(s);
+      end
+    end
+    return;
+  end
+  if (tl_wait[s]) return;
+  fresh = tl_seq[s] == tl_next_new[s];
+  tl_seq[s] = (tl_seq[s] + 1) % 256;
+  if (!fresh) return;
+  tl_next_new[s] = tl_seq[s];
+  for (int i = 0; i < AZD_BEAT_WORDS; i++) begin
+    word = data[64*i+:64];
+    if (ctrl[i]) begin
+      kind = word[AZD_CW_KIND_HI:AZD_CW_KIND_LO];
+      if (kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP) begin
+        tl_burst_open[s] = 1;
+        tl_burst_channel[s] = int'(word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO]);
+        if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_RSP && tl_resp_left[s] != 0)
+          check_fail($sformatf("stream %0d: a channel 65 packet starts with %0d words of the last one missing",
+                               s, tl_resp_left[s]));
+      end else tl_burst_open[s] = 0;
+    end else tunnel_data_word(s, word);
+  end
+endfunction
+
+always @(negedge clk) begin
+  bit both;
+  bit [5:0] epochs;
+  both = side_a.dut_active && side_b.dut_active;
+  if (!both && tl_both_active_q) begin
+    tunnel_epoch_end(0);
+    tunnel_epoch_end(1);
+  end
+  tl_both_active_q = both;
+  for (int s = 0; s < 2; s++) begin
+    epochs = sent_epochs(s);
+    if (epochs != tl_epochs[s]) tunnel_epoch_end(s);
+    tl_epochs[s] = epochs;
+  end
+  if (row_ab_restart) tl_wait[0] = 1;
+  if (row_ba_restart) tl_wait[1] = 1;
+  if (row_ab_valid) tunnel_beat(0, row_ab_data, row_ab_ctrl);
+  if (row_ba_valid) tunnel_beat(1, row_ba_data, row_ba_ctrl);
+end
+
+function automatic void tunnel_report();
+  for (int r = 0; r < 2; r++)
+  $display(
+      "tunnel link view, requester %0d: %0d requests sent, %0d responses (%0d words) sent back, %0d words with the tag of an ended epoch",
+      r, tl_requests[r], tl_responses[r], tl_resp_total[r], tl_late_words[r]);
+endfunction
+
+// what each completer executed of the requests its requester answered with SLVERR at a new epoch: such a
+// request may be issued, and a write may write its first beats as sent, only until the link is up again.
+// Each such write leaves the far memory exactly as the completer wrote it. Writes in flight never overlap
+// another transaction in flight, so the reference memory takes the written beats of an answered write once
+// it is answered, and those that follow as they are written.
+bit exec_check = 0;
+longint unsigned exec_link_up[2] = '{'1, '1};
+bit exec_resolved[int unsigned];
+typedef struct {
+  int dir;
+  azd_axi_txn sent;
+  int beat;
+  longint unsigned at;
+} exec_event_t;
+exec_event_t exec_events[$];
+typedef struct {
+  bit [AZD_AXI_DATA_W-1:0] data;
+  bit [AZD_AXI_STRB_W-1:0] strb;
+  int beat;
+} exec_beat_t;
+exec_beat_t exec_beats[int unsigned][$];
+longint unsigned exec_after_slverr[2];
+longint unsigned exec_slverr_writes[2];
+longint unsigned exec_slverr_applied[2];
+
+// cycle of the SLVERR that requester dir gave a transaction, all ones for none
+function automatic longint unsigned slverr_of(int dir, int unsigned tag);
+  if (dir == 0) return side_a.axi_master.slverr_cycle.exists(tag) ? side_a.axi_master.slverr_cycle[tag] : '1;
+  return side_b.axi_master.slverr_cycle.exists(tag) ? side_b.axi_master.slverr_cycle[tag] : '1;
+endfunction
+
+function automatic void exec_issue(int dir, azd_axi_txn sent, int beat, bit [AZD_AXI_DATA_W-1:0] data,
+                                   bit [AZD_AXI_STRB_W-1:0] strb, longint unsigned at);
+  longint unsigned answered;
+  longint unsigned base;
+  int lo;
+  int hi;
+  answered = slverr_of(dir, sent.tag);
+  if (beat < 0 || strb == '0) begin
+    if (beat < 0) exec_events.push_back('{dir, sent, beat, at});
+    return;
+  end
+  exec_events.push_back('{dir, sent, beat, at});
+  if (exec_resolved.exists(sent.tag)) begin
+    if (answered != '1) begin
+      axi_beat_lanes(sent, beat, base, lo, hi);
+      for (int i = lo; i <= hi; i++) if (strb[i]) refm.far_memory[dir][base+i] = data[8*i+:8];
+    end
+  end else exec_beats[sent.tag].push_back('{data, strb, beat});
+endfunction
+
+function automatic void exec_resolve(int dir, azd_axi_txn t);
+  longint unsigned base;
+  int lo;
+  int hi;
+  if (slverr_of(dir, t.tag) != '1) begin
+    exec_slverr_writes[dir]++;
+    if (exec_beats.exists(t.tag)) begin
+      exec_slverr_applied[dir]++;
+      foreach (exec_beats[t.tag][k]) begin
+        axi_beat_lanes(t, exec_beats[t.tag][k].beat, base, lo, hi);
+        for (int i = lo; i <= hi; i++)
+        if (exec_beats[t.tag][k].strb[i]) refm.far_memory[dir][base+i] = exec_beats[t.tag][k].data[8*i+:8];
+      end
+    end
+  end
+  for (int n = 0; n < t.beats; n++) begin
+    axi_beat_lanes(t, n, base, lo, hi);
+    for (int i = lo; i <= hi; i++) if (refm.far_unknown[dir].exists(base + i)) refm.far_unknown[dir].delete(base + i);
+  end
+  exec_beats.delete(t.tag);
+  exec_resolved[t.tag] = 1;
+endfunction
+
+always @(negedge clk)
+  if (exec_check) begin
+    while (side_b.axi_slave.issue_log.size() > 0 && side_b.axi_slave.issue_log[0].cycle < cycle) begin
+      exec_issue(0, side_b.axi_slave.issue_log[0].sent, side_b.axi_slave.issue_log[0].beat,
+                 side_b.axi_slave.issue_log[0].data, side_b.axi_slave.issue_log[0].strb,
+                 side_b.axi_slave.issue_log[0].cycle);
+      void'(side_b.axi_slave.issue_log.pop_front());
+    end
+    while (side_a.axi_slave.issue_log.size() > 0 && side_a.axi_slave.issue_log[0].cycle < cycle) begin
+      exec_issue(1, side_a.axi_slave.issue_log[0].sent, side_a.axi_slave.issue_log[0].beat,
+                 side_a.axi_slave.issue_log[0].data, side_a.axi_slave.issue_log[0].strb,
+                 side_a.axi_slave.issue_log[0].cycle);
+      void'(side_a.axi_slave.issue_log.pop_front());
+    end
+    while (side_a.axi_master.writes_done.size() > 0 && side_a.axi_master.writes_done[0].completed_cycle + 2 < cycle)
+      exec_resolve(0, side_a.axi_master.writes_done.pop_front());
+    while (side_b.axi_master.writes_done.size() > 0 && side_b.axi_master.writes_done[0].completed_cycle + 2 < cycle)
+      exec_resolve(1, side_b.axi_master.writes_done.pop_front());
+  end
+
+// requests answered SLVERR before the link was up again and issued, or written with data, after it; the
+// link is up again no later than the first REPLAY_START of the completer side after the new epoch
+function automatic void exec_final();
+  longint unsigned answered;
+  foreach (exec_events[i]) begin
+    answered = slverr_of(exec_events[i].dir, exec_events[i].sent.tag);
+    if (answered != '1 && answered < exec_link_up[exec_events[i].dir] &&
+        exec_events[i].at > exec_link_up[exec_events[i].dir]) begin
+      exec_after_slverr[exec_events[i].dir]++;
+      check_fail($sformatf(
+                 "dir %0d completer %s %s at cycle %0d, answered SLVERR at cycle %0d, link up again by cycle %0d",
+                 exec_events[i].dir, exec_events[i].beat < 0 ? "issued" :
+                 $sformatf("wrote beat %0d of", exec_events[i].beat), refm.axi_describe(exec_events[i].sent),
+                 exec_events[i].at, answered, exec_link_up[exec_events[i].dir]));
+    end
+  end
+endfunction
+
+// both streams numbered again after a new epoch: the link is up for each direction of requests
+task automatic exec_mark_link_up(longint unsigned after);
+  longint unsigned start;
+  start = cycle;
+  while (tl_wait[0] || tl_wait[1] || tl_up_cycle[0] < after || tl_up_cycle[1] < after) begin
+    if (cycle - start > 100000) fail_now("no REPLAY_START on both streams after the link came up");
+    @(posedge clk);
+  end
+  exec_link_up[0] = tl_up_cycle[1];
+  exec_link_up[1] = tl_up_cycle[0];
+endtask
+
+function automatic void exec_start();
+  exec_check = 1;
+  side_a.axi_slave.log_issues = 1;
+  side_b.axi_slave.log_issues = 1;
+  side_a.axi_master.log_writes = 1;
+  side_b.axi_master.log_writes = 1;
+endfunction
+
+// the window of each requester filled with known data by full-width writes
+task automatic axi_prefill(int side);
+  azd_axi_txn t;
+  longint unsigned base;
+  longint unsigned window;
+  base = side == 0 ? side_a.axi_master.addr_base : side_b.axi_master.addr_base;
+  window = side == 0 ? side_a.axi_master.addr_window : side_b.axi_master.addr_window;
+  for (longint unsigned offset = 0; offset < window; offset += 1024) begin
+    if (side == 0) begin
+      while (side_a.axi_master.in_flight >= 16) @(posedge clk);
+      t = side_a.axi_master.new_txn(1, $urandom_range(63), base + offset, 16, 6, AxiIncr);
+      side_a.axi_master.fill_write(t, 1);
+      side_a.axi_master.push(t);
+    end else begin
+      while (side_b.axi_master.in_flight >= 16) @(posedge clk);
+      t = side_b.axi_master.new_txn(1, $urandom_range(63), base + offset, 16, 6, AxiIncr);
+      side_b.axi_master.fill_write(t, 1);
+      side_b.axi_master.push(t);
+    end
+  end
+endtask
+
+// read data of different IDs interleaved by both completer memories at a random depth and pattern, beside
+// writes and packet traffic; every R beat and B is checked against the reference memory and same-ID order
+task automatic test_axi_read_interleave();
+  bit [AZD_PKT_CHANNELS-1:0] stalled = '0;
+  int depth;
+  depth = 1;
+  void'($value$plusargs("axi_interleave=%d", depth));
+  if (depth < 2) fail_now("read interleaving needs +axi_interleave=N with N of 2 or more");
+  power_on();
+  set_sources(0, 1, 1, 800);
+  set_sources(1, 1, 1, 800);
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  side_a.axi_slave.interleave_stay_permille = $urandom_range(600);
+  side_b.axi_slave.interleave_stay_permille = $urandom_range(600);
+  side_a.axi_slave.hold_reads = 1;
+  side_b.axi_slave.hold_reads = 1;
+  link_up(40 * mf_len + 20000);
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  side_a.axi_slave.hold_reads = 0;
+  side_b.axi_slave.hold_reads = 0;
+  feeder_stop = 0;
+  fork
+    feed(0, 1, 1518, 0, stalled, 1);
+    feed(1, 1, 1518, 0, stalled, 1);
+  join_none
+
+  // reads are held at the memories in stretches so that several of different IDs start together
+  fork
+    axi_random(0, axi_count, 350);
+    axi_random(1, axi_count, 350);
+    begin
+      while (side_a.axi_master.created + side_b.axi_master.created < 2 * axi_count) begin
+        side_a.axi_slave.hold_reads = 1;
+        side_b.axi_slave.hold_reads = 1;
+        repeat (50 + $urandom_range(400)) @(posedge clk);
+        side_a.axi_slave.hold_reads = 0;
+        side_b.axi_slave.hold_reads = 0;
+        repeat (200 + $urandom_range(800)) @(posedge clk);
+      end
+      side_a.axi_slave.hold_reads = 0;
+      side_b.axi_slave.hold_reads = 0;
+    end
+  join
+  axi_wait_idle(400000);
+  feeder_stop = 1;
+  drain(200000);
+  axi_memory_check();
+  $display(
+      "read interleaving up to depth %0d: completer a returned %0d beats out of turn (at most %0d reads open), completer b %0d (at most %0d)",
+      depth, side_a.axi_slave.interleaved_beats, side_a.axi_slave.active_max,
+      side_b.axi_slave.interleaved_beats, side_b.axi_slave.active_max);
+  if (side_a.axi_slave.interleaved_beats == 0 || side_b.axi_slave.interleaved_beats == 0)
+    fail_now("a completer memory never interleaved read data");
+  tunnel_report();
+  finish_test();
+endtask
+
+// long writes and reads in flight both ways when nine lanes stick in each direction, then the lanes return:
+// every response is one the specification allows for that request, no request answered with SLVERR is
+// executed afterwards, and each far memory holds exactly the writes executed before their answers
+task automatic test_link_fail_inflight();
+  int lanes[$];
+  bit found;
+  longint unsigned start;
+  longint unsigned fail_at;
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  exec_start();
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+
+  // slow far memories keep requests queued at the completers and in the request channel
+  side_a.axi_slave.ready_permille = 150;
+  side_b.axi_slave.ready_permille = 150;
+  side_a.axi_master.max_beats = 64;
+  side_b.axi_master.max_beats = 64;
+  fork
+    axi_random(0, 60, 600);
+    axi_random(1, 60, 600);
+  join_none
+  start = cycle;
+  while (master_in_flight(0) < 12 || master_in_flight(1) < 12 || side_a.axi_slave.aw_count + side_a.axi_slave.ar_count < 4 ||
+         side_b.axi_slave.aw_count + side_b.axi_slave.ar_count < 4) begin
+    if (cycle - start > 100000) fail_now("tunnel traffic never built up");
+    @(posedge clk);
+  end
+  repeat ($urandom_range(400)) @(posedge clk);
+
+  // nine lanes stick in each direction; the failure ends the epoch, so packets in flight may be lost or
+  // flagged as at a reset
+  for (int l = 0; l < Lanes; l++) lanes.push_back(l);
+  lanes.shuffle();
+  refm.open_loss_window(0);
+  refm.open_loss_window(1);
+  refm.db_loss(0);
+  refm.db_loss(1);
+  refm.axi_event_start(0);
+  refm.axi_event_start(1);
+  fail_at = cycle;
+  $display("nine lanes stuck each way at cycle %0d with %0d and %0d transactions in flight", cycle,
+           master_in_flight(0), master_in_flight(1));
+  for (int i = 0; i < 9; i++) begin
+    phy_ab.stick(lanes[i], $urandom_range(1));
+    phy_ba.stick(lanes[(i+3)%Lanes], $urandom_range(1));
+  end
+  for (int side = 0; side < 2; side++) begin
+    int_wait(side, AZD_INT_LINK_FAIL, 120 * mf_len + 40000, found);
+    if (!found) fail_now($sformatf("side %0d never raised LINK_FAIL", side));
+  end
+  refm.axi_event_effect(0);
+  refm.axi_event_effect(1);
+  $display("LINK_FAIL on both sides at cycle %0d", cycle);
+  side_a.axi_slave.ready_permille = 800;
+  side_b.axi_slave.ready_permille = 800;
+
+  // every transaction still open ends with SLVERR, and new ones are answered without being sent
+  axi_wait_idle(100000);
+  fork
+    axi_random(0, 30, 500);
+    axi_random(1, 30, 500);
+  join
+  axi_wait_idle(50000);
+
+  // the lanes return; nothing answered before may execute once the link is up again
+  for (int l = 0; l < Lanes; l++) begin
+    phy_ab.unstick(l);
+    phy_ba.unstick(l);
+  end
+  link_up(120 * mf_len + 40000);
+  exec_mark_link_up(fail_at);
+  refm.close_loss_window(0);
+  refm.close_loss_window(1);
+  refm.axi_event_end(0);
+  refm.axi_event_end(1);
+  repeat (6 * mf_len) @(posedge clk);
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+
+  // every byte of both windows read back through the tunnel and compared with the reference memory
+  side_a.axi_master.max_beats = 256;
+  side_b.axi_master.max_beats = 256;
+  for (longint unsigned offset = 0; offset < side_a.axi_master.addr_window; offset += 4096) begin
+    side_a.axi_master.push(side_a.axi_master.new_txn(0, $urandom_range(63), side_a.axi_master.addr_base + offset, 64, 6, AxiIncr));
+    side_b.axi_master.push(side_b.axi_master.new_txn(0, $urandom_range(63), side_b.axi_master.addr_base + offset, 64, 6, AxiIncr));
+  end
+  axi_wait_idle(200000);
+  drain(200000);
+  axi_memory_check();
+  exec_final();
+  $display(
+      "link up again for requests of a at cycle %0d and of b at cycle %0d; requests answered SLVERR and executed after that: %0d and %0d; writes answered SLVERR: %0d and %0d, of which written in part or whole: %0d and %0d",
+      exec_link_up[0], exec_link_up[1], exec_after_slverr[0], exec_after_slverr[1], exec_slverr_writes[0],
+      exec_slverr_writes[1], exec_slverr_applied[0], exec_slverr_applied[1]);
+  if (exec_slverr_writes[0] + exec_slverr_writes[1] == 0) fail_now("no write was answered with SLVERR");
+  tunnel_report();
+  finish_test();
+endtask
+
+// side a is reset while long reads are in flight both ways and the requesters take read data slowly, so that
+// responses wait in both response buffers and at both completers; afterwards side a reads again with the
+// same IDs at addresses holding other data
+task automatic test_peer_reset_resp();
+  azd_axi_txn t;
+  longint unsigned fail_at;
+  bit [31:0] count;
+  int ids[$];
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  exec_start();
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+
+  // long reads in the lower half of each window: 64 full-width beats, or 256 beats of 16 bytes
+  side_a.axi_master.rready_permille = 30;
+  side_b.axi_master.rready_permille = 30;
+  for (int i = 0; i < 12; i++) ids.push_back(i);
+  foreach (ids[i]) begin
+    bit narrow;
+    longint unsigned offset;
+    narrow = $urandom_range(3) == 0;
+    offset = 4096 * $urandom_range(7);
+    side_a.axi_master.push(side_a.axi_master.new_txn(0, ids[i], side_a.axi_master.addr_base + offset,
+                                                     narrow ? 256 : 64, narrow ? 4 : 6, AxiIncr));
+    side_b.axi_master.push(side_b.axi_master.new_txn(0, ids[i], side_b.axi_master.addr_base + offset,
+                                                     narrow ? 256 : 64, narrow ? 4 : 6, AxiIncr));
+  end
+  while (side_a.axi_master.r_beats < 20 || side_b.axi_master.r_beats < 20) begin
+    if (cycle > 400000) fail_now("long reads never returned data");
+    @(posedge clk);
+  end
+  repeat ($urandom_range(300)) @(posedge clk);
+
+  // reset of side a with responses in flight both ways
+  refm.open_loss_window(0);
+  refm.open_loss_window(1);
+  refm.db_loss(0);
+  refm.db_loss(1);
+  refm.axi_event_start(1);
+  $display("side a reset at cycle %0d with %0d and %0d transactions in flight, %0d and %0d R beats taken", cycle,
+           master_in_flight(0), master_in_flight(1), side_a.axi_master.r_beats, side_b.axi_master.r_beats);
+  fail_at = cycle;
+  reset_assert(0);
+  repeat (20) @(posedge clk);
+  reset_release(0);
+  repeat (3) @(posedge clk);
+  refm.close_loss_window(0);
+  configure_side(0);
+
+  // the new requester of side a asks again with the same IDs, in the upper half, while it is still slow to
+  // take read data
+  foreach (ids[i]) begin
+    longint unsigned offset;
+    offset = side_a.axi_master.addr_window / 2 + 4096 * $urandom_range(7);
+    side_a.axi_master.push(side_a.axi_master.new_txn(0, ids[i], side_a.axi_master.addr_base + offset, 64, 6, AxiIncr));
+  end
+  link_up(60 * mf_len + 30000);
+  exec_mark_link_up(fail_at);
+  refm.close_loss_window(1);
+  refm.axi_event_effect(1);
+  refm.axi_event_end(1);
+  foreach (ids[i]) begin
+    longint unsigned offset;
+    offset = side_b.axi_master.addr_window / 2 + 4096 * $urandom_range(7);
+    side_b.axi_master.push(side_b.axi_master.new_txn(0, ids[i], side_b.axi_master.addr_base + offset, 64, 6, AxiIncr));
+  end
+  repeat (4 * mf_len) @(posedge clk);
+  side_a.axi_master.rready_permille = 800;
+  side_b.axi_master.rready_permille = 800;
+  axi_wait_idle(200000);
+
+  // the tunnel works both ways afterwards
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+  drain(200000);
+  counter_read(1, AZD_CNT_PEER_RESET, count);
+  if (count != 1) fail_now($sformatf("side b counted %0d peer resets, expected 1", count));
+  axi_memory_check();
+  exec_final();
+  tunnel_report();
+  finish_test();
+endtask
+
 initial begin
   void'($value$plusargs("axi_count=%d", axi_count));
   if (selected("selftest_axi")) test_selftest_axi();
@@ -854,4 +1449,7 @@ initial begin
   if (selected("top_axi_rate_loaded")) axi_rate("both", 1);
   if (selected("top_single_channel")) test_one_channel(1518, 0.90);
   if (selected("top_single_channel_64")) test_one_channel(64, 0.85);
+  if (selected("top_axi_read_interleave")) test_axi_read_interleave();
+  if (selected("top_link_fail_inflight")) test_link_fail_inflight();
+  if (selected("top_peer_reset_resp")) test_peer_reset_resp();
 end
