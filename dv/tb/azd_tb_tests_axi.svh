@@ -598,7 +598,7 @@ endtask
 // doorbell latency: idle, then behind full BurstMax load on all 64 packet channels. A message is timed from
 // the cycle db_tx accepts it to the packer beat that carries its burst word, and its wait is the number of
 // words that leave the packer after the packer's message slot takes it and ahead of that burst word
-int msg_fixed_words = 48;
+int msg_fixed_words = 1;
 bit msg_watch = 0;
 bit msg_accepted = 0;
 bit msg_taken = 0;
@@ -684,7 +684,7 @@ task automatic test_msg_latency();
   msg_probe(200);
   bound_words = burst_max_words + msg_fixed_words;
   $display(
-      "FIGURE doorbell latency under BurstMax load on all 64 packet channels: %0d to %0d cycles, at most %0d words left the packer between the message slot taking a message and its burst word (bound BurstMax/8 plus the fixed %0d words, %0d words), %0d messages, 2048-byte packets, metaframe %0d, measured by make %s",
+      "FIGURE doorbell latency under BurstMax load on all 64 packet channels: %0d to %0d cycles, at most %0d words left the packer between the message slot taking a message and its burst word (bound one BurstMax of BurstMax/8 words plus %0d control word, %0d words), %0d messages, 2048-byte packets, metaframe %0d, measured by make %s",
       msg_latency_min, msg_latency_max, msg_words_max, msg_fixed_words, bound_words, msg_samples, mf_len, make_target);
   if (msg_words_max > bound_words)
     fail_now($sformatf("a doorbell waited behind %0d packet data words, bound %0d", msg_words_max,
