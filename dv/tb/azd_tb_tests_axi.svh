@@ -277,6 +277,20 @@ function automatic void axi_memory_check();
   refm.axi_memory_check(1, side_a.axi_slave.memory);
 endfunction
 
+// after a peer reset seen by requester dir, taken as in effect once the link is up again: a transaction
+// accepted after the event began may have been accepted in the new epoch, so SLVERR is allowed and not
+// required, and one not yet accepted belongs to the new epoch and completes normally
+function automatic void axi_new_epoch(int dir, longint unsigned event_at);
+  refm.axi_event_effect(dir);
+  foreach (refm.axi_active[dir][i])
+  if (refm.axi_active[dir][i].accepted_cycle == 0) begin
+    refm.axi_active[dir][i].slverr_allowed = 0;
+    refm.axi_active[dir][i].slverr_required = 0;
+    refm.axi_active[dir][i].lossable = 0;
+  end else if (refm.axi_active[dir][i].accepted_cycle > event_at)
+    refm.axi_active[dir][i].slverr_required = 0;
+endfunction
+
 task automatic int_wait(int side, int bit_index, int max_cycles, output bit found);
   bit [31:0] value;
   longint unsigned start;
@@ -391,6 +405,7 @@ task automatic test_peer_reset_axi();
   azd_axi_txn b_read;
   bit [31:0] count;
   bit found;
+  longint unsigned reset_at;
   power_on();
   axi_backpressure(0, 200);
   axi_backpressure(1, 200);
@@ -438,6 +453,7 @@ task automatic test_peer_reset_axi();
   b_read.slverr_required = 1;
   $display("side a reset at cycle %0d with %0d and %0d transactions in flight", cycle,
            master_in_flight(0), master_in_flight(1));
+  reset_at = cycle;
   reset_assert(0);
   repeat (20) @(posedge clk);
   side_a.axi_slave.hold_reads = 0;
@@ -447,7 +463,7 @@ task automatic test_peer_reset_axi();
   configure_side(0);
   link_up(60 * mf_len + 30000);
   refm.close_loss_window(1);
-  refm.axi_event_effect(1);
+  axi_new_epoch(1, reset_at);
   refm.axi_event_end(1);
 
   // the new read with ID 3 reaches side b behind the held old one, which is then released
@@ -866,6 +882,7 @@ longint unsigned tl_late_words[2];
 // per stream: epoch pair in the diagnostic words, numbering, open burst, packet position
 bit [5:0] tl_epochs[2];
 longint unsigned tl_up_cycle[2];
+bit tl_up_armed[2];
 bit tl_wait[2] = '{1, 1};
 int tl_next_new[2];
 int tl_seq[2];
@@ -950,9 +967,12 @@ function automatic void tunnel_beat(int s, bit [AZD_BEAT_W-1:0] data, bit [AZD_B
   if (ctrl == '1 && data[AZD_CW_KIND_HI:AZD_CW_KIND_LO] == AZD_CW_LINK) begin
     if (data[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO] == AZD_LTYPE_REPLAY_START) begin
       tl_seq[s] = int'(data[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO]);
+      if (tl_up_armed[s] && tl_both_active_q) begin
+        tl_up_armed[s] = 0;
+        tl_up_cycle[s] = cycle;
+      end
       if (tl_wait[s] && tl_both_active_q) begin
         tl_wait[s] = 0;
-        tl_up_cycle[s] = cycle;
         tl_next_new[s] = tl_seq[s];
         tunnel_stream_restart(s);
       end
@@ -1118,11 +1138,17 @@ function automatic void exec_final();
   end
 endfunction
 
-// both streams numbered again after a new epoch: the link is up for each direction of requests
-task automatic exec_mark_link_up(longint unsigned after);
+// armed while the link is down, the first REPLAY_START of each stream shows the link up again for the
+// requests of the other side
+function automatic void exec_arm();
+  tl_up_armed[0] = 1;
+  tl_up_armed[1] = 1;
+endfunction
+
+task automatic exec_mark_link_up();
   longint unsigned start;
   start = cycle;
-  while (tl_wait[0] || tl_wait[1] || tl_up_cycle[0] < after || tl_up_cycle[1] < after) begin
+  while (tl_up_armed[0] || tl_up_armed[1]) begin
     if (cycle - start > 100000) fail_now("no REPLAY_START on both streams after the link came up");
     @(posedge clk);
   end
@@ -1287,6 +1313,7 @@ task automatic test_link_fail_inflight();
   end
   refm.axi_event_effect(0);
   refm.axi_event_effect(1);
+  exec_arm();
   $display("LINK_FAIL on both sides at cycle %0d", cycle);
   side_a.axi_slave.ready_permille = 800;
   side_b.axi_slave.ready_permille = 800;
@@ -1305,7 +1332,7 @@ task automatic test_link_fail_inflight();
     phy_ba.unstick(l);
   end
   link_up(120 * mf_len + 40000);
-  exec_mark_link_up(fail_at);
+  exec_mark_link_up();
   refm.close_loss_window(0);
   refm.close_loss_window(1);
   refm.axi_event_end(0);
@@ -1392,6 +1419,7 @@ task automatic test_peer_reset_resp();
            master_in_flight(0), master_in_flight(1), side_a.axi_master.r_beats, side_b.axi_master.r_beats);
   fail_at = cycle;
   reset_assert(0);
+  exec_arm();
   repeat (20) @(posedge clk);
   reset_release(0);
   repeat (3) @(posedge clk);
@@ -1406,9 +1434,9 @@ task automatic test_peer_reset_resp();
     side_a.axi_master.push(side_a.axi_master.new_txn(0, ids[i], side_a.axi_master.addr_base + offset, 64, 6, AxiIncr));
   end
   link_up(60 * mf_len + 30000);
-  exec_mark_link_up(fail_at);
+  exec_mark_link_up();
   refm.close_loss_window(1);
-  refm.axi_event_effect(1);
+  axi_new_epoch(1, fail_at);
   refm.axi_event_end(1);
   foreach (ids[i]) begin
     longint unsigned offset;
