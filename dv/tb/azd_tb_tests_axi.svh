@@ -892,6 +892,9 @@ int tl_req_left[2];
 int tl_resp_left[2];
 int tl_resp_tag[2];
 bit tl_resp_flagged[2];
+bit tl_req_synced[2];
+bit tl_resp_synced[2];
+longint unsigned tl_orphan_words[2];
 bit tl_both_active_q = 0;
 
 // a new epoch (a reset, or a side entering FAIL) retires every tag sent so far, and the stream of a side
@@ -911,6 +914,8 @@ function automatic bit [5:0] sent_epochs(int s);
 endfunction
 
 function automatic void tunnel_stream_restart(int s);
+  tl_req_synced[s] = 0;
+  tl_resp_synced[s] = 0;
   tl_burst_open[s] = 0;
   tl_req_left[s] = 0;
   tl_resp_left[s] = 0;
@@ -922,6 +927,13 @@ function automatic void tunnel_data_word(int s, bit [63:0] word);
   int tag;
   int beats;
   if (!tl_burst_open[s]) return;
+
+  // a new numbering can open with the rest of a packet of the ended epoch, which is skipped up to the next SOP
+  if (tl_burst_channel[s] == AZD_CH_AXI_REQ && !tl_req_synced[s] ||
+      tl_burst_channel[s] == AZD_CH_AXI_RSP && !tl_resp_synced[s]) begin
+    tl_orphan_words[s]++;
+    return;
+  end
   if (tl_burst_channel[s] == AZD_CH_AXI_REQ) begin
     if (tl_req_left[s] == 0) begin
       tag = int'(word[TunnelHdrTagLo+:6]);
@@ -991,9 +1003,18 @@ function automatic void tunnel_beat(int s, bit [AZD_BEAT_W-1:0] data, bit [AZD_B
       if (kind == AZD_CW_BURST || kind == AZD_CW_BURST_SOP) begin
         tl_burst_open[s] = 1;
         tl_burst_channel[s] = int'(word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO]);
-        if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_RSP && tl_resp_left[s] != 0)
+        if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_RSP && tl_resp_synced[s] &&
+            tl_resp_left[s] != 0)
           check_fail($sformatf("stream %0d: a channel 65 packet starts with %0d words of the last one missing",
                                s, tl_resp_left[s]));
+        if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_RSP) begin
+          tl_resp_synced[s] = 1;
+          tl_resp_left[s] = 0;
+        end
+        if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_REQ) begin
+          tl_req_synced[s] = 1;
+          tl_req_left[s] = 0;
+        end
       end else tl_burst_open[s] = 0;
     end else tunnel_data_word(s, word);
   end
@@ -1022,8 +1043,8 @@ end
 function automatic void tunnel_report();
   for (int r = 0; r < 2; r++)
   $display(
-      "tunnel link view, requester %0d: %0d requests sent, %0d responses (%0d words) sent back, %0d words with the tag of an ended epoch",
-      r, tl_requests[r], tl_responses[r], tl_resp_total[r], tl_late_words[r]);
+      "tunnel link view, requester %0d: %0d requests sent, %0d responses (%0d words) sent back, %0d words with the tag of an ended epoch, %0d words of packets cut by a new epoch",
+      r, tl_requests[r], tl_responses[r], tl_resp_total[r], tl_late_words[r], tl_orphan_words[r] + tl_orphan_words[1-r]);
 endfunction
 
 // what each completer executed of the requests its requester answered with SLVERR at a new epoch: such a
