@@ -256,9 +256,9 @@ IDs can return in any order.
 
 A transaction ends with SLVERR in these cases:
 
-* The far side starts a new epoch while the transaction is outstanding,
-  because it was reset or entered FAIL. Every outstanding transaction ends
-  with SLVERR, whether or not the far side had issued it.
+* The far side is reset while the transaction is outstanding. Every
+  outstanding transaction ends with SLVERR, whether or not the far side had
+  issued it.
 * The link is down with no retrain possible (fewer than eight healthy lanes,
   reported by the LINK_FAIL interrupt). Every outstanding transaction ends
   with SLVERR, and every new one is answered with SLVERR without being sent
@@ -273,37 +273,40 @@ response buffer when the failure is seen are replaced by SLVERR too. SLVERR
 responses leave in the order the requests were accepted, and live responses
 wait until all of them have left.
 
-A side that enters FAIL starts a new epoch at once (:doc:`operation`), so a
-link failure ends the transactions of the old epoch in the same way as a
-reset of either side. Requests not yet sent are dropped, and a write being
-sent completes its packet with WSTRB zero. Every request carries the far
-epoch it was meant for and the requester's own epoch in its tag, and a
-completer refuses a request whose far epoch is not its own epoch or whose
-tag names a requester epoch other than the last one it has seen
-(:doc:`link_format`). A request that was still in the transmit queue or the
-replay buffer when its epoch ended is therefore never executed.
+Requests not yet sent at a failure are dropped, and a write being sent
+completes its packet with WSTRB zero. Every request carries the far epoch
+it was meant for and the requester's own epoch in its tag, and a completer
+refuses a request whose far epoch is not its own epoch or whose tag names a
+requester epoch other than the last one it has seen (:doc:`link_format`).
+A request ended with SLVERR because the far side was reset is therefore
+never executed afterwards.
 
-A request ended with SLVERR by a failure or a new epoch can still have been
-executed, but only when the far side had received it before the link went
-down. It is then issued on the far ``m_axi`` before the far side has seen
-the new epoch, never later, so it can execute while the link is down but
-never after the link is up again. A write can execute in part. Its first
-beats are then written as sent and its remaining beats are issued with
-WSTRB zero, so no byte that was not sent is written. Software that must
-know whether such a write took effect reads the location back after the
-link is up again.
+A link failure keeps the epochs, so the requester cannot know the outcome
+of a transaction that it ended with SLVERR because the link failed. The
+request is executed at most once, in one of these ways:
 
-Response packets of an ended epoch can still arrive after the new epoch has
-started. A response whose tag is not the requester's current tag, and the
-remainder of a response packet whose header was lost, are dropped where
-they enter the response buffer, so they take no room in it. The response
-buffer therefore holds only words the requester reserved and never
-overflows.
+* not at all, when it had not yet been placed in the channel 64 transmit
+  queue when the link failed;
+* before the link is up again, when the far side had received it;
+* after the link is up again, when it was in the transmit queue or the
+  replay buffer. It then executes after its SLVERR, and before every request
+  that the requester accepted after the failure.
+
+A write that was being sent when the link failed can execute with only its
+first beats, its remaining beats being issued with WSTRB zero, so no byte
+that was not sent is written. The response of a request executed after its
+SLVERR carries an old tag and is read and dropped by the requester, which
+keeps the reservation for it until then.
+
+Response packets of an earlier epoch of the requester side, which can still
+be in the far side's transmit path after a reset of the requester side, are
+dropped where they enter the response buffer, so they take no room in it.
+So is the remainder of a response packet whose header was not received.
+The response buffer therefore holds only words the requester reserved and
+never overflows.
 
 While the link is down for a retrain or a degrade, requests are accepted up
-to the limits above and wait, and none is lost. After a failure, requests
-accepted once the link has left FAIL also wait, and they belong to the new
-epoch.
+to the limits above and wait, and none is lost.
 
 Completer port
 ~~~~~~~~~~~~~~
@@ -368,9 +371,8 @@ RLAST before any beat of another read. A read response leaves on the link as
 one packet, and packets of one channel cannot interleave.
 
 The completer tags every response with the epoch and tag of its request.
-When the far side starts a new epoch (a reset or an entry to FAIL on either
-side), the completer drops the requests of the old epoch that it has not
-issued. Requests already issued are finished on ``m_axi`` and their
+When the far side is reset, the completer drops the requests of the old
+epoch that it has not issued. Requests already issued are finished on ``m_axi`` and their
 responses are discarded. A write whose data had not all arrived is finished
 with the missing beats sent with WSTRB all zero, so no byte is written that
 was not sent. From then on the completer refuses every request whose EPOCH
@@ -644,8 +646,7 @@ n    Counter              Event
 12   ALIGN_LOSS           the deskew unit lost alignment
 13   PHY_LOCK_LOSS        ``phy_rx_lock`` fell on a lane
 14   CAL_TIMEOUT          the calendar age limit forced XOFF
-15   PEER_RESET           a new epoch started, because the far side's epoch
-                          changed or the side entered FAIL
+15   PEER_RESET           the far side's epoch changed
 16   DEGRADE              a direction switched to the 8-lane map
 17   OOB_CRC4             an out-of-band calendar failed CRC4 or lost FC_SYNC
                           (C2C)
@@ -674,8 +675,7 @@ Bit  Source        Set when
 1    LINK_UP       the link enters the up state
 2    DEGRADE       either direction switches to the 8-lane map
 3    RETRAIN       a retrain starts
-4    PEER_RESET    a new epoch starts, because a new far-side epoch is
-                   seen or the side enters FAIL
+4    PEER_RESET    a new far-side epoch is seen
 5    LINK_FAIL     the link stays down because fewer than eight lanes are
                    healthy, or in C2C because a lane failed
 6    COUNTER       any of counters 0 to 18 counts
@@ -701,10 +701,9 @@ live configuration write    Applies as listed under configuration fields. A
 counter event and clear     The counter reads 1.
 interrupt event and clear   The status bit stays set.
 AXI same ID                 Responses return in request order, per AXI4.
-AXI request and new epoch   A request not yet received by the far side when
-                            its epoch ends is never executed. One already
-                            received can execute until the far side sees the
-                            new epoch, and its requester answers SLVERR.
+AXI request and link fail   A request ended with SLVERR by a link failure is
+                            executed at most once, as listed under the
+                            requester port.
 AW and AR together          Taken in either order. No order is promised.
 ``chan_ready`` mid-burst    The burst completes, and the channel's next burst
                             waits for the bit.

@@ -486,11 +486,12 @@ entry to FAIL, so TAG is never 0. The completer discards a request without
 issuing it when its EPOCH differs from the completer's own epoch or its TAG
 bits 27:25 differ from the last epoch the completer has seen from the far
 side. It copies EPOCH and TAG from the request into every response packet
-of that request. The requester drops a response packet whose TAG differs
-from its current tag, and ignores EPOCH. The drop is made where the packet
-enters the response buffer, so a dropped packet takes no room, and so are
-the words of a response packet whose first burst (the one that carries its
-header) was not received. A response with TAG 0 is taken as current.
+of that request. The requester reads and drops a response whose TAG differs
+from its current tag, and ignores EPOCH. A response whose TAG bits 27:25
+name an epoch other than the requester's own epoch is dropped already where
+it enters the response buffer, so it takes no room, and so are the words of
+a response packet whose first burst (the one that carries its header) was
+not received. A response with TAG 0 is taken as current.
 
 A write of ``n`` beats is ``2 + 9n`` words and a read request 2 words. A
 write response is 1 word and a read response of ``n`` beats ``1 + 9n`` words,

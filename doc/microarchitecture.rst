@@ -306,8 +306,7 @@ lm_rx_lanes         LANES  lanes of that map
 lm_dsk_en           1      the deskew unit may align
 lm_diag_fields      26     fields for the diagnostic word
 lm_retry_freeze     1      freeze retry attempts and timeouts
-lm_peer_reset       1      one-cycle pulse on a new peer epoch, or on the
-                           own entry to FAIL in D2D
+lm_peer_reset       1      one-cycle pulse on a new peer epoch
 lm_relock           1      one-cycle pulse on entering retrain; every lane
                            receiver drops block lock
 lm_link_state       2      own link state as sent in the diagnostic word
@@ -365,7 +364,7 @@ pb_rd_avail         5      in   response buffer words readable at the head
 pb_rd_data          1024   in   response buffer head words
 pb_rd_pop           5      out  words consumed, 0, 1 or 9
 pb_flush            1      out  empty the response buffer, on a peer reset
-pb_tag              6      out  current tag, the only one the response buffer
+pb_epoch            3      out  own epoch, the only one the response buffer
                                 takes
 ==================  =====  ===  ===============================================
 
@@ -485,9 +484,9 @@ In the cycle of a failure the following happens:
   is completed with zero words, so those beats carry WSTRB zero;
 * the read being returned on ``s_axi`` is finished with SLVERR beats;
 * on a peer reset, ``pb_flush`` empties the response buffer and the
-  reservation count is cleared. In D2D an entry to FAIL is followed within
-  a few cycles by a peer reset of the own side, so the reservations of the
-  failed epoch are cleared as well;
+  reservation count is cleared, and on a link failure the reservations are
+  kept until the stale responses are read and dropped or their requests are
+  dropped unsent;
 * the error walk is started at the oldest ring entry.
 
 The walk waits until the output queues are empty and then visits the ring
@@ -574,7 +573,7 @@ pb_rd_data        1024   out  head words, word 0 the oldest, from a flop
 pb_rd_eop         16     out  bit ``i``: head word ``i`` ends its packet
 pb_rd_pop         5      in   words taken this cycle, 0 to ``pb_rd_avail``
 pb_flush          1      in   drop every word held (new far epoch)
-pb_tag            6      in   tag of the packets taken, with ``TAG_CHECK``
+pb_epoch          3      in   epoch of the packets taken, with ``TAG_CHECK``
 ================  =====  ===  ===============================================
 
 The write side takes the segments of its channel from each committed beat,
@@ -586,11 +585,13 @@ dropped.
 
 The channel 65 buffer is built with ``TAG_CHECK`` set. A segment that
 opens a packet is then taken only if the TAG field of its first word (the
-header) is 0 or equal to ``pb_tag``, so a response of an ended epoch is
-never written and takes no room. Its later bursts have no open packet to
-join and are dropped as well. The requester releases no reservation for
-such a packet, because every tag change comes with a peer reset that clears
-the reservations.
+header) is 0 or names the epoch ``pb_epoch``, so a response to a request of
+an earlier own epoch is never written and takes no room. Its later bursts
+have no open packet to join and are dropped as well. Such a response had no
+reservation, since the epoch changes only at a reset of the requester side.
+Responses of the current epoch with an older generation are written,
+because they hold a reservation that is released when they are read and
+dropped.
 
 The last word of a burst that is still open at the end of a beat is written
 but not yet readable, because only the closing control word says whether it
@@ -637,10 +638,8 @@ interleave. Responses are sent with AXI read data interleaving depth 1,
 which the port requires.
 
 The parser drops a request, with its data beats, when its EPOCH field is not
-``lm_epoch`` or the epoch bits of its TAG are not ``lm_peer_epoch``. The
-second rule covers requests that the far side had packed or placed in its
-replay buffer before its own epoch ended, which still arrive after the new
-far epoch is known.
+``lm_epoch`` or the epoch bits of its TAG are not ``lm_peer_epoch``, the
+far side's epoch as last seen.
 
 On ``lm_peer_reset`` the channel 64 buffer, the parser and both FIFOs are
 emptied, and every slot in use is marked stale. Transactions in the AW, AR
@@ -649,7 +648,8 @@ The writes whose data had not all been sent are finished with WSTRB zero
 from the FIFO of issued write lengths. Responses of stale slots are dropped,
 except the rest of a read packet already started in the queue, which is
 finished because the queue cannot remove half a packet. Its header carries
-the old request tag, and the far response buffer drops it on arrival.
+the old request tag, and the far response buffer drops it on arrival when
+the far side was reset.
 
 Doorbell
 ~~~~~~~~

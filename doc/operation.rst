@@ -73,22 +73,9 @@ recorded without further action. Any later change of the far side's EPOCH in
 a good diagnostic word with STATE aligned or up is a peer reset. The side
 then leaves UP, and the peer reset takes effect only once its own link is
 down, so no beat of the old epoch is accepted after the new epoch is known. A retrain
-and a degrade keep the epoch, so they are never mistaken for a reset.
+keeps the epoch, so it is never mistaken for a reset.
 
-In D2D a link failure ends the epoch. A side that enters FAIL after it has
-settled an epoch takes the next epoch (its epoch plus one, modulo 8) in the
-same cycle and handles the change as a peer reset of its own. It sends the
-new epoch in EPOCH with STATE retrain until it reaches EXCHANGE, where it
-sends STATE aligned, and the far side then sees a peer reset. Both sides
-therefore start the new epoch with empty replay buffers and restarted
-sequence numbers, and no AXI request of the old epoch is executed after the
-link is up again. The price is that a failure is not lossless for packet
-channels. Beats in flight when the link failed are lost as at a reset, and
-partial packets are closed with the error flag. A C2C side keeps its epoch
-in FAIL.
-
-On a peer reset, and in D2D on its own entry to FAIL, a side does the
-following:
+On a peer reset the surviving side does the following:
 
 * counts PEER_RESET and raises the PEER_RESET interrupt;
 * flushes its replay buffer and restarts its sequence numbers, as described
@@ -104,9 +91,9 @@ following:
 Bursts of a packet that was partly sent before the reset reach the reset
 side without their SOP, and that side starts an errored packet from them.
 Whole AXI request packets still in the transmit path carry the old far
-epoch or an old requester epoch in their tag, and the far completer discards
-them. Response packets still in the transmit path carry an old tag, and the
-far requester drops them before they enter its response buffer.
+epoch, and the reset side's completer discards them. Response packets still
+in the transmit path carry a tag of the old epoch of the reset side, which
+drops them before they enter its response buffer.
 
 Degrade
 -------
@@ -182,8 +169,6 @@ A retrain counts RETRAIN and raises the RETRAIN interrupt. The side drops
 block lock on every lane and runs LOCK, DESKEW and EXCHANGE again. The
 epoch, the replay buffer, the sequence numbers and the commit point are
 kept, and outstanding AXI transactions complete after the link is up again.
-An entry to FAIL is not a retrain in this sense. In D2D it ends the epoch,
-as described under reset epoch.
 A retrain request during a degrade starts the retrain at once.
 
 Receive errors

@@ -228,9 +228,7 @@ link numbering at 0 as well. The commit stage keeps its own count, and
 ``azd_retry_rx`` maps between the two with an offset taken in the cycle after
 ``lm_peer_reset``. A commit point inside a beat moves to the start of the
 next beat in that cycle. Beats in flight and beats not yet acknowledged are
-lost, as every transfer of the old epoch is. A side that enters FAIL starts
-a new epoch of its own (:doc:`operation`) and handles it in the same way,
-so after a link failure both sides restart from empty replay buffers.
+lost, as every transfer of the old epoch is.
 
 Assumptions about the link
 --------------------------

@@ -110,8 +110,7 @@ fc             chunk order, reset-calendar loss, calendar age, thresholds and
 oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
                domain alone
 link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
-               freeze, retrain, and a failure after bring-up that steps the
-               failing side's epoch and is seen once on each side
+               freeze, retrain
 regs           every register's reset value and access type, PSLVERR cases,
                counter saturation and clear, W1C, ``irq``
 proto_rxbuf    every word and end flag of one channel against the sent stream,
@@ -122,7 +121,8 @@ proto_rxbuf    every word and end flag of one channel against the sent stream,
                of the commit guard, on buffers of 8 rows and of 6 rows
                (``proto_rxbuf_odd``, a depth that is not a power of two), and
                the channel 65 tag check (``proto_rxbuf_tag``), where packets
-               of another tag and their later bursts never enter the buffer
+               of another requester epoch and their later bursts never enter
+               the buffer, while tag 0 and other generations of the epoch do
 axi_cpl        requests in bursts of up to 32 words, responses against a
                reference memory per direction and ID, request tag and BRESP
                and RRESP returned, random ready on every channel, and the data
@@ -133,11 +133,9 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                requests meant for an earlier epoch of the completer's side or
                sent in an earlier epoch of the far side mixed into the stream,
                none of which reaches ``m_axi``
-axi_req        random transactions on ``s_axi`` against a far completer model,
-               reservations, SLVERR paths of a peer reset, a link failure and
-               an own reset, and a failure that ends the epoch as the link
-               manager does in D2D: no request answered with SLVERR is
-               executed after the link is up again
+axi_req        random transactions on ``s_axi`` against a far completer model
+               that refuses requests of another epoch, reservations, and the
+               SLVERR paths of a peer reset, a link failure and an own reset
 =============  =================================================================
 
 Top-level tests

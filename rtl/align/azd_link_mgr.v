@@ -179,7 +179,6 @@ module azd_link_mgr (
   assign lm_peer_epoch = lm_seen_epoch;
 
   wire lm_enter_lock;
-  wire lm_fail_epoch;
   reg lm_peer_reset_pend;
   reg [DOWN_W-1:0] lm_down_cnt;
   wire lm_down_long = (lm_down_cnt == {DOWN_W{1'b1}});
@@ -222,7 +221,6 @@ module azd_link_mgr (
           if (lm_seen_ok && (lm_cap_epoch != lm_seen_epoch)) lm_peer_reset_pend <= 1'b1;
         end
       end
-      if (lm_fail_epoch) lm_peer_reset_pend <= 1'b1;
       if (lm_enter_lock) lm_peer_fresh <= 1'b0;
       else if (lm_cap) lm_peer_fresh <= 1'b1;
     end
@@ -403,10 +401,6 @@ module azd_link_mgr (
   wire lm_degrade_req = (lm_state == ST_DEGRADE) && !lm_req && lm_order_ready && lm_low8_ok;
   wire lm_adopt_epoch = (lm_state == ST_EXCHANGE) && !lm_epoch_ok && lm_cap;
 
-  // a failure in D2D ends the epoch, so that no AXI request of the old one executes later
-  assign lm_fail_epoch = (BUILD == AZD_BUILD_D2D) && lm_epoch_ok && lm_state_change &&
-      (lm_state_nxt == ST_FAIL);
-
   assign lm_enter_lock = lm_state_change && (lm_state_nxt == ST_LOCK);
 
   always @(posedge clk or negedge rst_n) begin
@@ -470,8 +464,6 @@ module azd_link_mgr (
     end else if (lm_adopt_epoch) begin
       lm_epoch_ok <= 1'b1;
       lm_epoch <= lm_cap_echo_epoch + 1'b1;
-    end else if (lm_fail_epoch) begin
-      lm_epoch <= lm_epoch + 1'b1;
     end
   end
 

@@ -15,7 +15,6 @@ module azd_link_mgr_chk #(
     input logic lm_echo,
     input logic lm_epoch_ok,
     input logic [2:0] lm_epoch,
-    input logic lm_fail_epoch,
     input logic lm_peer_reset
 );
 
@@ -61,28 +60,9 @@ module azd_link_mgr_chk #(
       lm_dsk_en
   ));
 
-  // the epoch is adopted once per reset, and steps by one on each entry to FAIL
-  logic epoch_ok_q;
-  logic fail_epoch_q;
-  logic [2:0] epoch_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_ok_q <= 1'b0;
-      fail_epoch_q <= 1'b0;
-      epoch_q <= 3'd0;
-    end else begin
-      epoch_ok_q <= lm_epoch_ok;
-      fail_epoch_q <= lm_fail_epoch;
-      epoch_q <= lm_epoch;
-    end
-  end
-
+  // the epoch is adopted once per reset
   a_epoch_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      epoch_ok_q && !fail_epoch_q |-> lm_epoch == epoch_q);
-
-  a_epoch_fail_step :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_epoch_q |-> lm_epoch == epoch_q + 3'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(lm_epoch_ok) |-> $stable(lm_epoch));
 
   a_peer_reset_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) lm_peer_reset |=> !lm_peer_reset);
@@ -111,6 +91,5 @@ bind azd_link_mgr azd_link_mgr_chk #(
     .lm_echo      (lm_echo),
     .lm_epoch_ok  (lm_epoch_ok),
     .lm_epoch     (lm_epoch),
-    .lm_fail_epoch(lm_fail_epoch),
     .lm_peer_reset(lm_peer_reset)
 );

@@ -1192,7 +1192,7 @@ module azd_core (
       wire [AZD_BEAT_W-1:0] rsp_rd_data;
       wire [NW_W-1:0] rsp_rd_pop;
       wire rsp_flush;
-      wire [AZD_HDR_TAG_W-1:0] rsp_tag;
+      wire [AZD_HDR_EPOCH_W-1:0] rsp_epoch;
       // the response buffer is reserved by the requester, so its room and fill are not used
       /* verilator lint_off UNUSEDSIGNAL */
       wire rsp_room;
@@ -1351,7 +1351,7 @@ module azd_core (
           .pb_rd_data(rsp_rd_data),
           .pb_rd_pop(rsp_rd_pop),
           .pb_flush(rsp_flush),
-          .pb_tag(rsp_tag)
+          .pb_epoch(rsp_epoch)
       );
 
       azd_proto_rxbuf #(
@@ -1380,7 +1380,7 @@ module azd_core (
           .pb_rd_eop(rsp_rd_eop),
           .pb_rd_pop(rsp_rd_pop),
           .pb_flush(rsp_flush),
-          .pb_tag(rsp_tag)
+          .pb_epoch(rsp_epoch)
       );
 
       azd_proto_txq u_rsp_txq (

@@ -224,7 +224,7 @@ module azd_axi_cpl (
       .pb_rd_eop(cp_head_eop),
       .pb_rd_pop(cp_pop),
       .pb_flush(lm_peer_reset),
-      .pb_tag({AZD_HDR_TAG_W{1'b0}})
+      .pb_epoch({AZD_HDR_EPOCH_W{1'b0}})
   );
 
   // parser: a header and address, or one write data beat, per cycle

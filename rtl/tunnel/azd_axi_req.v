@@ -56,7 +56,7 @@ module azd_axi_req (
     pb_rd_data,
     pb_rd_pop,
     pb_flush,
-    pb_tag
+    pb_epoch
 );
 
   // response buffer rows of 16 words
@@ -159,7 +159,7 @@ module azd_axi_req (
   input wire [AZD_BEAT_W-1:0] pb_rd_data;
   output wire [NW_W-1:0] pb_rd_pop;
   output wire pb_flush;
-  output wire [AZD_HDR_TAG_W-1:0] pb_tag;
+  output wire [AZD_HDR_EPOCH_W-1:0] pb_epoch;
 
   // reset gate, no address is taken while in reset
   reg rq_run_q;
@@ -439,6 +439,6 @@ module azd_axi_req (
   );
 
   assign pb_flush = rq_ev_peer;
-  assign pb_tag   = rq_tag;
+  assign pb_epoch = lm_epoch;
 
 endmodule

@@ -14,7 +14,7 @@ module tb;
   int seed;
   int n_txn;
   bit rate_test;
-  int fail_mode;  // 0 none, 1 peer reset, 2 link failure, 3 own reset, 4 failure ending the epoch
+  int fail_mode;  // 0 none, 1 peer reset, 2 link failure, 3 own reset
 
   // ports
   logic awvalid = 0, awready;
@@ -65,7 +65,7 @@ module tb;
   logic [1023:0] pb_data = 0;
   logic [4:0] pb_pop;
   logic pb_flush;
-  logic [5:0] pb_tag;
+  logic [2:0] pb_epoch;
 
   azd_axi_req dut (
       .clk(clk),
@@ -125,7 +125,7 @@ module tb;
       .pb_rd_data(pb_data),
       .pb_rd_pop(pb_pop),
       .pb_flush(pb_flush),
-      .pb_tag(pb_tag)
+      .pb_epoch(pb_epoch)
   );
 
   task automatic fail(string msg);
@@ -629,27 +629,6 @@ module tb;
     link_up <= 1;
   endtask
 
-  // as the link manager does in D2D: the failing side steps its epoch and starts the new one
-  // a cycle later, and the far side learns the epoch when the link returns
-  task automatic fail_epoch_event();
-    @(posedge clk);
-    link_up   <= 0;
-    link_fail <= 1;
-    own_epoch <= own_epoch + 1;
-    mark_open_failed();
-    repeat (2) @(posedge clk);
-    peer_reset <= 1;
-    @(posedge clk);
-    peer_reset <= 0;
-    repeat (1500) @(posedge clk);
-    link_fail <= 0;
-    repeat (100) @(posedge clk);
-    far_seen_own <= own_epoch;
-    $display("failure ending the epoch at cycle %0d, %0d far responses pending", cycle,
-             far_pend.size());
-    link_up <= 1;
-  endtask
-
   task automatic own_reset_event();
     // the far side keeps its pending responses, which arrive after the reset with the old tag
     do @(posedge clk); while (far_pend.size() < 3);
@@ -731,7 +710,6 @@ module tb;
         case (fail_mode)
           1: peer_reset_event();
           2: link_fail_event();
-          4: fail_epoch_event();
           default: own_reset_event();
         endcase
         issue_writes += 60;
@@ -740,7 +718,7 @@ module tb;
       wait_idle(400000);
     end
     repeat (300) @(posedge clk);
-    if ((fail_mode == 1 || fail_mode == 4) && executed_after_slverr != 0)
+    if (fail_mode == 1 && executed_after_slverr != 0)
       fail($sformatf("%0d requests executed after their SLVERR", executed_after_slverr));
     if (dut.rq_resv_q != 0) fail($sformatf("reservation %0d left at the end", dut.rq_resv_q));
     if (dut.rq_out_q != 0)
@@ -751,9 +729,7 @@ module tb;
         stale_seen, buf_max);
     $display("failure paths: pad writes %0d, fill beats %0d, walk B %0d, walk R beats %0d",
              pad_writes, fill_beats, walk_b, walk_r);
-    if ((fail_mode == 2 || fail_mode == 3) && stale_seen == 0)
-      fail("no stale response reached the requester");
-    if (fail_mode == 4 && far_refused == 0) fail("no request of the ended epoch reached the far side");
+    if (fail_mode >= 2 && stale_seen == 0) fail("no stale response reached the requester");
     $display("TEST PASSED");
     $finish;
   end

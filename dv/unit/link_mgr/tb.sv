@@ -390,23 +390,6 @@ module tb;
       if (lm_link_up[0] || lm_link_up[1]) fail("link up with fewer than eight lanes");
       if (n_fail[1] == 0) fail("no link failure reported");
       if (n_fail[0] != 0) fail("healthy side reported a link failure");
-    end else if (scenario == "fail_epoch") begin
-      // a failure after bring-up ends the epoch: the failing side steps its epoch and starts
-      // the new one at once, and the far side sees a peer reset when the link returns
-      reg_link_en[0] = 1'b1;
-      reg_link_en[1] = 1'b1;
-      wait_link(16, "bring-up");
-      for (int p = 0; p < 9; p++) kill_lane(0, p);
-      run_mf(40);
-      if (n_fail[1] == 0) fail("no link failure reported");
-      if (epoch_of(1) != 2) fail("the failing side kept its epoch");
-      if (n_peer_reset[1] != 1) fail("the failing side did not start a new epoch exactly once");
-      if (n_peer_reset[0] != 0) fail("the far side saw the new epoch while the link was down");
-      for (int p = 0; p < 9; p++) revive_lane(0, p);
-      wait_link(60, "after the failure");
-      if (epoch_of(0) != 1 || epoch_of(1) != 2) fail("epochs after the failure");
-      if (n_peer_reset[0] != 1 || n_peer_reset[1] != 1)
-        fail("the new epoch not seen exactly once on each side");
     end else if (scenario == "no_lanes") begin
       // every lane of one direction dead: no diagnostic word arrives, the link still fails
       for (int p = 0; p < LANES; p++) kill_lane(0, p);

@@ -3,7 +3,7 @@
 module tb;
 
 `ifdef RXBUF_TAG
-  // response buffer: packets of another tag are dropped before they take room
+  // response buffer: packets of another requester epoch are dropped before they take room
   localparam int Channel = 65;
   localparam int TagCheck = 1;
 `else
@@ -63,7 +63,7 @@ module tb;
       .pb_rd_eop(pb_rd_eop),
       .pb_rd_pop(pb_rd_pop),
       .pb_flush(pb_flush),
-      .pb_tag(LiveTag)
+      .pb_epoch(LiveTag[5:3])
   );
 
   // link tokens: a control word closes the open burst and may open one, a data word belongs
@@ -115,18 +115,20 @@ module tb;
       words = 1 + $urandom_range(max_packet - 1);
       left = words;
 
-      // header tag: mostly current, sometimes 0 (taken as current), sometimes another tag
+      // header tag: mostly current, sometimes 0 (taken as current) or of another generation of
+      // the current epoch, which are kept, and sometimes of another epoch, which is dropped
       tag = LiveTag;
       stale = 0;
       if (TagCheck != 0 && ch == Channel) begin
         case ($urandom_range(9))
           0, 1, 2: begin
-            do tag = 6'($urandom_range(63)); while (tag == 0 || tag == LiveTag);
+            do tag = 6'($urandom_range(63)); while (tag == 0 || tag[5:3] == LiveTag[5:3]);
             stale = 1;
             stale_packets++;
             stale_words += words;
           end
           3: tag = 0;
+          4: tag = {LiveTag[5:3], 3'($urandom_range(7))};
           default: ;
         endcase
       end
@@ -339,8 +341,8 @@ module tb;
     if (delivered == 0) fail("no words delivered");
     if (flush_every != 0) $display("%0d flushes", flushes);
     if (TagCheck != 0) begin
-      $display("%0d packets of %0d words with another tag dropped", stale_packets, stale_words);
-      if (stale_packets == 0) fail("no packet with another tag");
+      $display("%0d packets of %0d words of another epoch dropped", stale_packets, stale_words);
+      if (stale_packets == 0) fail("no packet of another epoch");
     end
     if (errors == 0) $display("TEST PASSED");
     $finish;
