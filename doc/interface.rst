@@ -273,13 +273,13 @@ response buffer when the failure is seen are replaced by SLVERR too. SLVERR
 responses leave in the order the requests were accepted, and live responses
 wait until all of them have left.
 
-Requests not yet sent at a failure are dropped, and a write being sent
-completes its packet with WSTRB zero. Every request carries the far epoch
-it was meant for and the requester's own epoch in its tag, and a completer
-refuses a request whose far epoch is not its own epoch or whose tag names a
-requester epoch other than the last one it has seen (:doc:`link_format`).
-A request ended with SLVERR because the far side was reset is therefore
-never executed afterwards.
+At a failure, requests not yet placed in the channel 64 transmit queue are
+dropped, and a write being placed completes its packet with WSTRB zero.
+Every request carries the far epoch it was meant for and the requester's
+own epoch in its tag, and a completer refuses a request whose far epoch is
+not its own epoch or whose tag names a requester epoch other than the last
+one it has seen (:doc:`link_format`). A request ended with SLVERR because
+the far side was reset is therefore never executed afterwards.
 
 A link failure keeps the epochs, so the requester cannot know the outcome
 of a transaction that it ended with SLVERR because the link failed. The
@@ -292,8 +292,8 @@ request is executed at most once, in one of these ways:
   replay buffer. It then executes after its SLVERR, and before every request
   that the requester accepted after the failure.
 
-A write that was being sent when the link failed can execute with only its
-first beats, its remaining beats being issued with WSTRB zero, so no byte
+A write that was being placed in the queue when the link failed can execute
+with only its first beats, its remaining beats being issued with WSTRB zero, so no byte
 that was not sent is written. The response of a request executed after its
 SLVERR carries an old tag and is read and dropped by the requester, which
 keeps the reservation for it until then.
