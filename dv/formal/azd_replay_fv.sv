@@ -1,0 +1,107 @@
+module azd_replay_fv (
+    input logic clk,
+    input logic calm_in,
+    input logic adv_in,
+    input logic [3:0] retry_timeout_in,
+    input logic [4:0] ack_timeout_in,
+    input logic [3:0] unack_limit_in,
+    input logic [1:0] pk_ctrl_in,
+    input logic [1:0] pk_idle_in,
+    input logic [1:0] pk_mark_in,
+    input logic fwd_drop_in,
+    input logic fwd_pop_in,
+    input logic [1:0] fwd_bad_in,
+    input logic [1:0] fwd_alter_in,
+    input logic [3:0] fwd_tag_in,
+    input logic rev_ack_in,
+    input logic rev_pop_in,
+    input logic rev_drop_in,
+    input logic guard_in
+);
+
+  logic init_q = 1'b1;
+  logic rst_n;
+  always @(posedge clk) init_q <= 1'b0;
+  assign rst_n = !init_q;
+
+  logic calm_q;
+  logic [1:0] dlv1_q;
+  logic [1:0] dlv2_q;
+  logic order_err_q;
+  logic resume_err_q;
+  logic beat_err_q;
+  logic link_err_q;
+  logic t1_sent_q;
+  logic t2_sent_q;
+  logic [7:0] wait1_q;
+  logic retrain_seen_q;
+
+  azd_replay_env u_env (
+      .clk(clk),
+      .rst_n(rst_n),
+      .calm_in(calm_in),
+      .adv_in(adv_in),
+      .retry_timeout_in(retry_timeout_in),
+      .ack_timeout_in(ack_timeout_in),
+      .unack_limit_in(unack_limit_in),
+      .pk_ctrl_in(pk_ctrl_in),
+      .pk_idle_in(pk_idle_in),
+      .pk_mark_in(pk_mark_in),
+      .fwd_drop_in(fwd_drop_in),
+      .fwd_pop_in(fwd_pop_in),
+      .fwd_bad_in(fwd_bad_in),
+      .fwd_alter_in(fwd_alter_in),
+      .fwd_tag_in(fwd_tag_in),
+      .rev_ack_in(rev_ack_in),
+      .rev_pop_in(rev_pop_in),
+      .rev_drop_in(rev_drop_in),
+      .guard_in(guard_in),
+      .calm_q(calm_q),
+      .dlv1_q(dlv1_q),
+      .dlv2_q(dlv2_q),
+      .order_err_q(order_err_q),
+      .resume_err_q(resume_err_q),
+      .beat_err_q(beat_err_q),
+      .link_err_q(link_err_q),
+      .t1_sent_q(t1_sent_q),
+      .t2_sent_q(t2_sent_q),
+      .wait1_q(wait1_q),
+      .retrain_seen_q(retrain_seen_q)
+  );
+
+  azd_replay_chk u_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dlv1_q(dlv1_q),
+      .dlv2_q(dlv2_q),
+      .order_err_q(order_err_q),
+      .resume_err_q(resume_err_q),
+      .beat_err_q(beat_err_q),
+      .link_err_q(link_err_q),
+      .wait1_q(wait1_q),
+      .retrain_seen_q(retrain_seen_q)
+  );
+
+  // the tracked words travel through a rollback and a replay
+  logic replay_seen_q;
+  logic roll_seen_q;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_seen_q <= 1'b0;
+      roll_seen_q   <= 1'b0;
+    end else begin
+      if (u_env.rt_ev_replay) replay_seen_q <= 1'b1;
+      if (u_env.cm_rollback) roll_seen_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_one : cover (dlv1_q == 2'd1);
+      c_two : cover (dlv2_q == 2'd1);
+      c_replay : cover (replay_seen_q);
+      c_two_replayed : cover (dlv2_q == 2'd1 && replay_seen_q && roll_seen_q);
+    end
+  end
+
+endmodule

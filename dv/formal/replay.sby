@@ -1,0 +1,35 @@
+[tasks]
+safety_bmc
+safety_pdr
+progress
+cover
+
+[options]
+safety_bmc: mode bmc
+safety_bmc: depth 40
+safety_pdr: mode prove
+progress: mode bmc
+progress: depth 40
+cover: mode cover
+cover: depth 40
+
+[engines]
+safety_bmc: smtbmc bitwuzla
+safety_pdr: abc pdr
+progress: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+
+[script]
+progress: read_slang -DFORMAL -DAZD_PROGRESS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+~progress: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+prep -top azd_replay_fv
+
+[files]
+include/azd_defs.vh include/azd_defs.vh
+rtl/include/azd_link.vh ../../rtl/include/azd_link.vh
+rtl/common/azd_ram_1rw.v ../../rtl/common/azd_ram_1rw.v
+rtl/retry/azd_retry_tx.v ../../rtl/retry/azd_retry_tx.v
+rtl/retry/azd_retry_rx.v ../../rtl/retry/azd_retry_rx.v
+azd_replay_env.sv
+azd_replay_chk.sv
+azd_replay_fv.sv
