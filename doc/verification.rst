@@ -103,6 +103,8 @@ pack           BurstShort spacing, idle padding, three bursts closed in one
                beat, doorbell insertion at the next burst boundary
 retry          retry transmitter and receiver over a lossy channel, errors in
                sequence and CRC fields, acknowledge loss alone
+replay         the environment of the replay proof below at random, episode by
+               episode, with the proof's properties as concurrent assertions
 reasm          interleaved bursts of many channels, stalled channels, row
                release, three segments per beat
 fc             chunk order, reset-calendar loss, calendar age, thresholds and
@@ -372,5 +374,114 @@ Models and proofs
 -----------------
 
 A Murphi model of the retry and acknowledge messages over a lossy link runs
-with ``make model``. SymbiYosys proves at small widths that replay neither
-loses nor duplicates data. Their scope and findings are in :doc:`retry`.
+with ``make model``. Its scope and findings are in :doc:`retry`.
+
+``make formal`` runs the SymbiYosys proofs below, two at a time, and prints
+one line per proof with its engine, its depth or ``unbounded``, its result and
+its time. It fails on a proof that fails, ends undecided or runs past 240 s.
+The proofs read the shipped RTL with ``dv/formal/include/azd_defs.vh``, which
+is ``rtl/include/azd_defs.vh`` with a beat of 4 words (a 2-bit word
+position), a 4-bit sequence number and a replay buffer of 16 beats. The
+target fails if that file differs from the shipped one in any other line.
+
+Replay environment
+~~~~~~~~~~~~~~~~~~
+
+The environment joins ``azd_retry_tx`` of one side to ``azd_retry_rx`` of the
+other. Everything around them is a stand-in written from :doc:`retry` and
+:doc:`link_format`, and every choice below is free in the proof.
+
+==================  ==========================================================
+Part                Stand-in
+==================  ==========================================================
+packer              beats of data words and burst or idle words in any mix,
+                    with at most 3 data words in a row, offered on every beat
+                    enable that the transmitter does not hold
+forward link        an ordered queue of two beats with any delay. A beat can
+                    be lost whole, but never two in a row. Any word can be
+                    flagged bad, and any data word can be altered.
+CRC24 and fold      a burst or idle word fails when the receiver's
+                    accumulation differs from the transmitter's: after an
+                    altered data word, or after a lost beat that held data
+                    words or followed pending data, or a lost REPLAY_START
+                    that followed pending data. Its fold is the number of
+                    its beat.
+parser              one register stage, fields taken as the checked beat bus
+                    of :doc:`microarchitecture` defines them
+commit stage        two cycles of latency, then the rules that the retry
+                    chapter assumes: rolls back once on an abort while
+                    running, on a bad word, and at any beat for the commit
+                    guard, commits at each good burst or idle word, and
+                    resumes only on ``rr_resume``, skipping the words below
+                    ``rr_first``
+reverse direction   the receiver's requests and its ``rr_ack_seq`` in an
+                    ordered queue of two messages, each delayed or lost
+link manager        link up from the cycle after reset, no freeze, no
+                    retrain, no peer reset
+registers           RETRY_TIMEOUT 0 to 63, ACK_TIMEOUT 0 to 127 and
+                    UNACK_LIMIT 0 to 15, chosen in reset
+==================  ==========================================================
+
+Once the link turns calm it loses nothing more, every beat enable is taken and
+both queues deliver in the next cycle.
+
+Every data word carries zero except two tracked words, marked 1 and 2, which
+the packer places at any two points of the stream. Because the retry units
+pass data words through without looking at them, two words at free positions
+stand for any two words sent (the data-independence argument of Wolper), so
+the properties below cover every word.
+
+==================  ==========================================================
+Property            Statement
+==================  ==========================================================
+a_once_one,         each tracked word is committed at most once
+a_once_two
+a_order             the second tracked word is never committed before the
+                    first, so no word is lost ahead of a later one and words
+                    are committed in order
+a_resume_point      a beat with ``rr_resume`` starts at the commit point
+a_consecutive       the commit stage receives consecutive numbers from a
+                    resume
+a_no_link_word      no link word reaches the commit stage
+a_progress          with a calm link from reset, RETRY_TIMEOUT of 24 or more
+                    and ACK_TIMEOUT off, the first tracked word is committed
+                    within the bound after it is sent
+==================  ==========================================================
+
+The properties sit in ``dv/formal/azd_replay_chk.sv`` both as the immediate
+assertions that SymbiYosys takes and as concurrent assertions, which the
+``replay`` bench runs in Verilator. There the environment runs 200 to 500
+episodes per test with random losses up to a random calm point, and
+a_progress holds the word to 250 cycles after the calm point (the longest
+wait seen is about 90 cycles). An episode in which either unit raises a
+retrain request is left out of the progress check, because no link manager
+answers it.
+
+=================  ================  =========  ========  ======================
+Proof              Engine            Depth      Result    Time (2 cores, loaded)
+=================  ================  =========  ========  ======================
+replay/safety      smtbmc bitwuzla   25 cycles  pass      55 s
+replay/progress    smtbmc bitwuzla   PDEPTH cycles  pass      PTIME s
+replay/cover       smtbmc bitwuzla   24 cycles  pass      64 s
+=================  ================  =========  ========  ======================
+
+The cover run reaches each tracked word committed, and the second one after
+a rollback and a replay, at step 19, so the safety depth spans a full
+recovery. The safety proof is bounded. abc pdr ran on it for 30 minutes
+without a result at the 2-word beat, and is not in the target.
+
+These are not proved:
+
+* safety beyond 25 cycles, and progress after a lossy phase, which only the
+  bench checks;
+* a row inserted (repeated) by the lane layer, the split fold of a beat that
+  holds two numbers, and loss inside a beat (in the 8-lane map a beat is two
+  rows);
+* freeze, retrain and peer reset, and the other data direction;
+* the parser, the stamp and the commit stage themselves, which are
+  stand-ins.
+
+The transmitter builds a link word by concatenating its fields at their
+widths, so with a 4-bit sequence number the type and sequence fields sit
+lower than :doc:`link_format` places them. The environment reads them there.
+At the shipped 8-bit width the positions match.

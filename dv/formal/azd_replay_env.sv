@@ -6,17 +6,17 @@ module azd_replay_env (
     input logic rst_n,
     input logic calm_in,
     input logic adv_in,
-    input logic [3:0] retry_timeout_in,
-    input logic [4:0] ack_timeout_in,
+    input logic [5:0] retry_timeout_in,
+    input logic [6:0] ack_timeout_in,
     input logic [3:0] unack_limit_in,
-    input logic [1:0] pk_ctrl_in,
-    input logic [1:0] pk_idle_in,
-    input logic [1:0] pk_mark_in,
+    input logic [3:0] pk_ctrl_in,
+    input logic [3:0] pk_idle_in,
+    input logic [3:0] pk_mark_in,
     input logic fwd_drop_in,
     input logic fwd_pop_in,
-    input logic [1:0] fwd_bad_in,
-    input logic [1:0] fwd_alter_in,
-    input logic [3:0] fwd_tag_in,
+    input logic [3:0] fwd_bad_in,
+    input logic [3:0] fwd_alter_in,
+    input logic [7:0] fwd_tag_in,
     input logic rev_ack_in,
     input logic rev_pop_in,
     input logic rev_drop_in,
@@ -67,8 +67,8 @@ module azd_replay_env (
   logic [SW-1:0] unack_limit_q;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      retry_timeout_q <= {12'd0, retry_timeout_in};
-      ack_timeout_q   <= {11'd0, ack_timeout_in};
+      retry_timeout_q <= {10'd0, retry_timeout_in};
+      ack_timeout_q   <= {9'd0, ack_timeout_in};
       unack_limit_q   <= unack_limit_in;
     end
   end

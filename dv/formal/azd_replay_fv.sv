@@ -1,18 +1,22 @@
+`ifndef AZD_PROGRESS_BOUND
+`define AZD_PROGRESS_BOUND 250
+`endif
+
 module azd_replay_fv (
     input logic clk,
     input logic calm_in,
     input logic adv_in,
-    input logic [3:0] retry_timeout_in,
-    input logic [4:0] ack_timeout_in,
+    input logic [5:0] retry_timeout_in,
+    input logic [6:0] ack_timeout_in,
     input logic [3:0] unack_limit_in,
-    input logic [1:0] pk_ctrl_in,
-    input logic [1:0] pk_idle_in,
-    input logic [1:0] pk_mark_in,
+    input logic [3:0] pk_ctrl_in,
+    input logic [3:0] pk_idle_in,
+    input logic [3:0] pk_mark_in,
     input logic fwd_drop_in,
     input logic fwd_pop_in,
-    input logic [1:0] fwd_bad_in,
-    input logic [1:0] fwd_alter_in,
-    input logic [3:0] fwd_tag_in,
+    input logic [3:0] fwd_bad_in,
+    input logic [3:0] fwd_alter_in,
+    input logic [7:0] fwd_tag_in,
     input logic rev_ack_in,
     input logic rev_pop_in,
     input logic rev_drop_in,
@@ -69,7 +73,19 @@ module azd_replay_fv (
       .retrain_seen_q(retrain_seen_q)
   );
 
-  azd_replay_chk u_chk (
+`ifdef AZD_PROGRESS
+  // a link that never loses, with the retry timeout above the round trip and the
+  // acknowledge timeout off
+  always @(posedge clk) begin
+    assume (calm_in);
+    assume (retry_timeout_in >= 6'd24);
+    assume (ack_timeout_in == 7'd0);
+  end
+`endif
+
+  azd_replay_chk #(
+      .PROGRESS_BOUND(`AZD_PROGRESS_BOUND)
+  ) u_chk (
       .clk(clk),
       .rst_n(rst_n),
       .dlv1_q(dlv1_q),

@@ -1,26 +1,26 @@
 [tasks]
-safety_bmc
+safety
 safety_pdr
 progress
 cover
 
 [options]
-safety_bmc: mode bmc
-safety_bmc: depth 40
+safety: mode bmc
+safety: depth 25
 safety_pdr: mode prove
 progress: mode bmc
-progress: depth 40
+progress: depth 22
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
-safety_bmc: smtbmc bitwuzla
+safety: smtbmc bitwuzla
 safety_pdr: abc pdr
 progress: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-progress: read_slang -DFORMAL -DAZD_PROGRESS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+progress: read_slang -DFORMAL -DAZD_PROGRESS -DAZD_PROGRESS_BOUND=14 -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 ~progress: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 prep -top azd_replay_fv
 

@@ -1,8 +1,8 @@
 // datapath geometry
 localparam integer AZD_WORD_W = 64;
-localparam integer AZD_BEAT_WORDS = 2;
+localparam integer AZD_BEAT_WORDS = 4;
 localparam integer AZD_BEAT_W = AZD_WORD_W * AZD_BEAT_WORDS;
-localparam integer AZD_POS_W = 1;
+localparam integer AZD_POS_W = 2;
 localparam integer AZD_BLOCK_W = 67;
 localparam integer AZD_LANES_D2D = 16;
 localparam integer AZD_LANES_C2C = 8;

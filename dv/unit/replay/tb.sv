@@ -14,22 +14,24 @@ module tb;
   int adv_pct = 90;
   int pop_pct = 60;
   int mark_pct = 10;
+  int calm_max = -1;
+  int unsigned wait_max = 0;
   bit trace = 0;
 
   logic rst_n;
   logic calm_in;
   logic adv_in;
-  logic [3:0] retry_timeout_in;
-  logic [4:0] ack_timeout_in;
+  logic [5:0] retry_timeout_in;
+  logic [6:0] ack_timeout_in;
   logic [3:0] unack_limit_in;
-  logic [1:0] pk_ctrl_in;
-  logic [1:0] pk_idle_in;
-  logic [1:0] pk_mark_in;
+  logic [3:0] pk_ctrl_in;
+  logic [3:0] pk_idle_in;
+  logic [3:0] pk_mark_in;
   logic fwd_drop_in;
   logic fwd_pop_in;
-  logic [1:0] fwd_bad_in;
-  logic [1:0] fwd_alter_in;
-  logic [3:0] fwd_tag_in;
+  logic [3:0] fwd_bad_in;
+  logic [3:0] fwd_alter_in;
+  logic [7:0] fwd_tag_in;
   logic rev_ack_in;
   logic rev_pop_in;
   logic rev_drop_in;
@@ -100,14 +102,16 @@ module tb;
   task automatic drive(bit calm);
     calm_in = calm;
     adv_in = pct(adv_pct);
-    pk_ctrl_in = {pct(25), pct(25)};
-    pk_idle_in = 2'($urandom);
-    pk_mark_in = {pct(mark_pct), pct(mark_pct)};
+    for (int i = 0; i < 4; i++) begin
+      pk_ctrl_in[i] = pct(25);
+      pk_mark_in[i] = pct(mark_pct);
+      fwd_bad_in[i] = pct(err_pct / 4);
+      fwd_alter_in[i] = pct(err_pct / 4);
+    end
+    pk_idle_in = 4'($urandom);
     fwd_drop_in = pct(drop_pct);
     fwd_pop_in = pct(pop_pct);
-    fwd_bad_in = {pct(err_pct / 2), pct(err_pct / 2)};
-    fwd_alter_in = {pct(err_pct / 2), pct(err_pct / 2)};
-    fwd_tag_in = 4'($urandom);
+    fwd_tag_in = 8'($urandom);
     rev_ack_in = pct(50);
     rev_pop_in = pct(pop_pct);
     rev_drop_in = pct(err_pct);
@@ -127,6 +131,8 @@ module tb;
     void'($value$plusargs("drop_pct=%d", drop_pct));
     void'($value$plusargs("guard_pct=%d", guard_pct));
     void'($value$plusargs("adv_pct=%d", adv_pct));
+    void'($value$plusargs("calm_max=%d", calm_max));
+    if (calm_max < 0) calm_max = length / 2;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     rst_n = 1'b0;
@@ -134,11 +140,11 @@ module tb;
     for (int e = 0; e < episodes; e++) begin
       int calm_at;
       bit replay_seen;
-      calm_at = $urandom_range(length / 2);
+      calm_at = $urandom_range(calm_max);
       replay_seen = 0;
       rst_n = 1'b0;
-      retry_timeout_in = 4'($urandom_range(15, 1));
-      ack_timeout_in = 5'($urandom_range(31, 1));
+      retry_timeout_in = 6'($urandom_range(63, 1));
+      ack_timeout_in = 7'($urandom_range(127, 1));
       unack_limit_in = 4'($urandom);
       @(negedge clk);
       @(negedge clk);
@@ -179,6 +185,7 @@ module tb;
               t1_sent_q
           );
       end
+      if (!retrain_seen_q && wait1_q > wait_max) wait_max = wait1_q;
       if (retrain_seen_q) retrained++;
       else if (trace || wait1_q > 40)
         $display(
@@ -204,6 +211,7 @@ module tb;
     end
     $display("episodes %0d, both words committed in %0d, replays in %0d, retrain requests in %0d",
              episodes, delivered, replayed, retrained);
+    $display("longest wait of word one after the link turned calm: %0d cycles", wait_max);
     if (failed == 0 && delivered > episodes / 2) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures, %0d episodes delivered", failed, delivered);
     $finish;
