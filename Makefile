@@ -53,15 +53,15 @@ clean:
 
 # SymbiYosys proofs of dv/formal, one line each; the formal include is the shipped one with
 # the small widths of the proofs, and must follow it
-FORMAL_PROOFS ?= replay:safety replay:progress replay:cover
+FORMAL_PROOFS ?= replay:safety replay:halts replay:cover replay:progress
 FORMAL_TIMEOUT ?= 240
 FORMAL_WIDTHS := -e 's/AZD_BEAT_WORDS = 16;/AZD_BEAT_WORDS = 4;/' -e 's/AZD_POS_W = 4;/AZD_POS_W = 2;/' \
   -e 's/AZD_SEQ_W = 8;/AZD_SEQ_W = 4;/' -e 's/AZD_REPLAY_DEPTH = 256;/AZD_REPLAY_DEPTH = 16;/'
 formal:
 	@sed $(FORMAL_WIDTHS) rtl/include/azd_defs.vh | cmp -s - dv/formal/include/azd_defs.vh || \
 	  { echo "formal: dv/formal/include/azd_defs.vh does not follow rtl/include/azd_defs.vh"; exit 1; }
-	@mkdir -p $(BUILD)/formal; for p in $(FORMAL_PROOFS); do \
-	  file=$${p%%:*}; task=$${p#*:}; dir=$(CURDIR)/$(BUILD)/formal/$${file}_$$task; \
+	@mkdir -p $(BUILD)/formal; n=0; for p in $(FORMAL_PROOFS); do \
+	  file=$${p%%:*}; task=$${p#*:}; dir=$(CURDIR)/$(BUILD)/formal/$${file}_$$task; rm -f $$dir.result; \
 	  ( start=$$(date +%s); \
 	    cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task > $$dir.log 2>&1; \
 	    result=$$(awk '{print $$1}' $$dir/status 2>/dev/null); [ -n "$$result" ] || result=TIMEOUT; \
@@ -70,9 +70,9 @@ formal:
 	      END {print (m == "prove" && d == "") ? "unbounded" : m " depth " (d == "" ? 20 : d)}' $$dir/config.sby 2>/dev/null); \
 	    printf "formal %-20s %-16s %-16s %-8s %4d s\n" $$file/$$task $$engine "$$bound" $$result \
 	      $$(($$(date +%s) - start)) > $$dir.result ) & \
-	  sleep 1; \
+	  n=$$((n + 1)); [ $$((n % 2)) = 1 ] || wait; \
 	 done; wait; status=0; for p in $(FORMAL_PROOFS); do \
-	  line=$$(cat $(BUILD)/formal/$${p%%:*}_$${p#*:}.result); echo "$$line"; \
+	  line=$$(cat $(BUILD)/formal/$${p%%:*}_$${p#*:}.result 2>/dev/null); echo "$${line:-formal $$p no result}"; \
 	  case "$$line" in *" PASS "*) ;; *) status=1 ;; esac; \
 	 done; [ $$status = 0 ] && echo "formal passed" || { echo "formal failed"; exit 1; }
 

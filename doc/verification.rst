@@ -398,8 +398,9 @@ packer              beats of data words and burst or idle words in any mix,
                     with at most 3 data words in a row, offered on every beat
                     enable that the transmitter does not hold
 forward link        an ordered queue of two beats with any delay. A beat can
-                    be lost whole, but never two in a row. Any word can be
-                    flagged bad, and any data word can be altered.
+                    be lost whole, but never two in a row outside a freeze.
+                    Any word can be flagged bad, and any data word can be
+                    altered.
 CRC24 and fold      a burst or idle word fails when the receiver's
                     accumulation differs from the transmitter's: after an
                     altered data word, or after a lost beat that held data
@@ -416,14 +417,18 @@ commit stage        two cycles of latency, then the rules that the retry
                     ``rr_first``
 reverse direction   the receiver's requests and its ``rr_ack_seq`` in an
                     ordered queue of two messages, each delayed or lost
-link manager        link up from the cycle after reset, no freeze, no
-                    retrain, no peer reset
+link manager        link up from the cycle after reset. In the ``halts``
+                    proof a retrain can drop the link for one or more cycles
+                    at any time, which empties both queues, and a freeze can
+                    stop both retry units at any time. There is no peer
+                    reset.
 registers           RETRY_TIMEOUT 0 to 63, ACK_TIMEOUT 0 to 127 and
                     UNACK_LIMIT 0 to 15, chosen in reset
 ==================  ==========================================================
 
 Once the link turns calm it loses nothing more, every beat enable is taken and
-both queues deliver in the next cycle.
+both queues deliver in the next cycle. Both accumulations restart at link-up,
+as :doc:`link_format` requires.
 
 Every data word carries zero except two tracked words, marked 1 and 2, which
 the packer places at any two points of the stream. Because the retry units
@@ -445,7 +450,7 @@ a_consecutive       the commit stage receives consecutive numbers from a
 a_no_link_word      no link word reaches the commit stage
 a_progress          with a calm link from reset, RETRY_TIMEOUT of 24 or more
                     and ACK_TIMEOUT off, the first tracked word is committed
-                    within the bound after it is sent
+                    within 12 cycles of leaving the packer
 ==================  ==========================================================
 
 The properties sit in ``dv/formal/azd_replay_chk.sv`` both as the immediate
@@ -457,18 +462,23 @@ wait seen is about 90 cycles). An episode in which either unit raises a
 retrain request is left out of the progress check, because no link manager
 answers it.
 
-=================  ================  =========  ========  ======================
-Proof              Engine            Depth      Result    Time (2 cores, loaded)
-=================  ================  =========  ========  ======================
-replay/safety      smtbmc bitwuzla   25 cycles  pass      55 s
-replay/progress    smtbmc bitwuzla   PDEPTH cycles  pass      PTIME s
-replay/cover       smtbmc bitwuzla   24 cycles  pass      64 s
-=================  ================  =========  ========  ======================
+=================  ================  =========  ========  ========================
+Proof              Engine            Depth      Result    Time (2 jobs, loaded)
+=================  ================  =========  ========  ========================
+replay/safety      smtbmc bitwuzla   25 cycles  pass      SAFETY_T s
+replay/halts       smtbmc bitwuzla   25 cycles  pass      HALTS_T s
+replay/cover       smtbmc bitwuzla   30 cycles  pass      COVER_T s
+replay/progress    smtbmc bitwuzla   40 cycles  pass      PROG_T s
+=================  ================  =========  ========  ========================
 
-The cover run reaches each tracked word committed, and the second one after
-a rollback and a replay, at step 19, so the safety depth spans a full
-recovery. The safety proof is bounded. abc pdr ran on it for 30 minutes
-without a result at the 2-word beat, and is not in the target.
+``replay/safety`` holds the first six properties with no retrain or freeze,
+and ``replay/halts`` holds them with both. The cover run reaches each
+tracked word committed, the second after a rollback and a replay (step 19),
+and the first after a rollback that followed a retrain and one that
+followed a freeze, so the safety depth spans a full recovery. The progress
+bound is tight: a bound of 11 cycles fails at step 29. abc pdr ran on the
+safety properties for 23 minutes, at a 2-word beat, without a result, so
+every safety result here is bounded.
 
 These are not proved:
 
@@ -477,7 +487,8 @@ These are not proved:
 * a row inserted (repeated) by the lane layer, the split fold of a beat that
   holds two numbers, and loss inside a beat (in the 8-lane map a beat is two
   rows);
-* freeze, retrain and peer reset, and the other data direction;
+* peer reset, freezes that start at different times on the two sides, and
+  the other data direction;
 * the parser, the stamp and the commit stage themselves, which are
   stand-ins.
 

@@ -21,6 +21,8 @@ module azd_replay_env (
     input logic rev_pop_in,
     input logic rev_drop_in,
     input logic guard_in,
+    input logic retrain_in,
+    input logic freeze_in,
     output logic calm_q,
     output logic [1:0] dlv1_q,
     output logic [1:0] dlv2_q,
@@ -54,11 +56,18 @@ module azd_replay_env (
   localparam logic [1:0] TAG_ONE = 2'd1;
   localparam logic [1:0] TAG_TWO = 2'd2;
 
-  // link-up one cycle after reset, no freeze and no peer reset
+  // link-up one cycle after reset and after every retrain, which lasts as long as it is
+  // asked for; a freeze covers both sides at once, and there is no peer reset
   logic link_up_q;
+  logic freeze_q;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) link_up_q <= 1'b0;
-    else link_up_q <= 1'b1;
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+      freeze_q  <= 1'b0;
+    end else begin
+      link_up_q <= !(retrain_in && !calm_q);
+      freeze_q  <= freeze_in && !calm_q;
+    end
   end
 
   // settings sampled in reset and held
@@ -102,7 +111,7 @@ module azd_replay_env (
     for (int i = 0; i < W; i++) if (!ctrl[i] && data[64*i+:2] == tag) has_tag = 1'b1;
   endfunction
 
-  assign pk_take = link_up_q && adv && !rt_pk_hold;
+  assign pk_take = adv && !rt_pk_hold;
 
   always_comb begin
     pk_next_data = '0;
@@ -190,7 +199,7 @@ module azd_replay_env (
       .rr_retrain(1'b0),
       .rr_attempts(4'd0),
       .lm_link_up(link_up_q),
-      .lm_retry_freeze(1'b0),
+      .lm_retry_freeze(freeze_q),
       .lm_peer_reset(1'b0),
       .reg_unack_limit(unack_limit_q),
       .reg_ack_timeout(ack_timeout_q),
@@ -238,8 +247,8 @@ module azd_replay_env (
   end
 
   assign fwd_push = link_up_q && adv;
-  assign fwd_pop  = fwd_cnt_q != 2'd0 && (fwd_pop_in || calm_q || fwd_cnt_q == 2'd2);
-  assign fwd_drop = fwd_pop && fwd_drop_in && !calm_q && !fwd_dropped_q;
+  assign fwd_pop  = link_up_q && fwd_cnt_q != 2'd0 && (fwd_pop_in || calm_q || fwd_cnt_q == 2'd2);
+  assign fwd_drop = fwd_pop && fwd_drop_in && !calm_q && (!fwd_dropped_q || freeze_q);
   assign fwd_take = fwd_pop && !fwd_drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,7 +264,8 @@ module azd_replay_env (
         if (fwd_cnt_q == 2'd0 || (fwd_cnt_q == 2'd1 && fwd_pop)) fwd_q[0] <= fwd_in;
         else fwd_q[fwd_pop?1 : fwd_cnt_q[0]] <= fwd_in;
       end
-      fwd_cnt_q <= fwd_cnt_q + {1'b0, fwd_push} - {1'b0, fwd_pop};
+      if (!link_up_q) fwd_cnt_q <= '0;
+      else fwd_cnt_q <= fwd_cnt_q + {1'b0, fwd_push} - {1'b0, fwd_pop};
     end
   end
 
@@ -302,6 +312,9 @@ module azd_replay_env (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fwd_taint_q <= 1'b0;
+      fwd_pend_q  <= 1'b0;
+    end else if (!link_up_q) begin
       fwd_taint_q <= 1'b0;
       fwd_pend_q  <= 1'b0;
     end else if (fwd_pop) begin
@@ -408,7 +421,7 @@ module azd_replay_env (
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
       .lm_link_up(link_up_q),
-      .lm_retry_freeze(1'b0),
+      .lm_retry_freeze(freeze_q),
       .lm_peer_reset(1'b0),
       .reg_retry_timeout(retry_timeout_q),
       .rr_valid(rr_valid),
@@ -618,8 +631,8 @@ module azd_replay_env (
     rev_in.id   = rr_req_id;
   end
 
-  assign rev_push = rr_req_valid || rev_ack_in || calm_q;
-  assign rev_pop  = rev_cnt_q != 2'd0 && (rev_pop_in || calm_q || rev_cnt_q == 2'd2);
+  assign rev_push = link_up_q && (rr_req_valid || rev_ack_in || calm_q);
+  assign rev_pop  = link_up_q && rev_cnt_q != 2'd0 && (rev_pop_in || calm_q || rev_cnt_q == 2'd2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -632,7 +645,8 @@ module azd_replay_env (
         if (rev_cnt_q == 2'd0 || (rev_cnt_q == 2'd1 && rev_pop)) rev_q[0] <= rev_in;
         else rev_q[rev_pop?1 : rev_cnt_q[0]] <= rev_in;
       end
-      rev_cnt_q <= rev_cnt_q + {1'b0, rev_push} - {1'b0, rev_pop};
+      if (!link_up_q) rev_cnt_q <= '0;
+      else rev_cnt_q <= rev_cnt_q + {1'b0, rev_push} - {1'b0, rev_pop};
     end
   end
 

@@ -20,7 +20,9 @@ module azd_replay_fv (
     input logic rev_ack_in,
     input logic rev_pop_in,
     input logic rev_drop_in,
-    input logic guard_in
+    input logic guard_in,
+    input logic retrain_in,
+    input logic freeze_in
 );
 
   logic init_q = 1'b1;
@@ -60,6 +62,8 @@ module azd_replay_fv (
       .rev_pop_in(rev_pop_in),
       .rev_drop_in(rev_drop_in),
       .guard_in(guard_in),
+      .retrain_in(retrain_in),
+      .freeze_in(freeze_in),
       .calm_q(calm_q),
       .dlv1_q(dlv1_q),
       .dlv2_q(dlv2_q),
@@ -72,6 +76,13 @@ module azd_replay_fv (
       .wait1_q(wait1_q),
       .retrain_seen_q(retrain_seen_q)
   );
+
+`ifndef AZD_HALTS
+  always @(posedge clk) begin
+    assume (!retrain_in);
+    assume (!freeze_in);
+  end
+`endif
 
 `ifdef AZD_PROGRESS
   // a link that never loses, with the retry timeout above the round trip and the
@@ -98,16 +109,29 @@ module azd_replay_fv (
       .retrain_seen_q(retrain_seen_q)
   );
 
-  // the tracked words travel through a rollback and a replay
+  // the tracked words travel through a rollback and a replay, and the first one also
+  // through a rollback after a retrain or a freeze that began while it was in flight
   logic replay_seen_q;
   logic roll_seen_q;
+  logic retrain_mid_q;
+  logic freeze_mid_q;
+  logic retrain_roll_q;
+  logic freeze_roll_q;
   always @(posedge clk) begin
     if (!rst_n) begin
       replay_seen_q <= 1'b0;
-      roll_seen_q   <= 1'b0;
+      roll_seen_q <= 1'b0;
+      retrain_mid_q <= 1'b0;
+      freeze_mid_q <= 1'b0;
+      retrain_roll_q <= 1'b0;
+      freeze_roll_q <= 1'b0;
     end else begin
       if (u_env.rt_ev_replay) replay_seen_q <= 1'b1;
       if (u_env.cm_rollback) roll_seen_q <= 1'b1;
+      if (t1_sent_q && dlv1_q == 2'd0 && !u_env.link_up_q) retrain_mid_q <= 1'b1;
+      if (t1_sent_q && dlv1_q == 2'd0 && u_env.freeze_q) freeze_mid_q <= 1'b1;
+      if (retrain_mid_q && dlv1_q == 2'd0 && u_env.cm_rollback) retrain_roll_q <= 1'b1;
+      if (freeze_mid_q && dlv1_q == 2'd0 && u_env.cm_rollback) freeze_roll_q <= 1'b1;
     end
   end
 
@@ -117,6 +141,10 @@ module azd_replay_fv (
       c_two : cover (dlv2_q == 2'd1);
       c_replay : cover (replay_seen_q);
       c_two_replayed : cover (dlv2_q == 2'd1 && replay_seen_q && roll_seen_q);
+`ifdef AZD_HALTS
+      c_one_retrain : cover (dlv1_q == 2'd1 && retrain_roll_q);
+      c_one_freeze : cover (dlv1_q == 2'd1 && freeze_roll_q);
+`endif
     end
   end
 

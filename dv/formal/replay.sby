@@ -1,5 +1,6 @@
 [tasks]
 safety
+halts
 safety_pdr
 progress
 cover
@@ -7,21 +8,27 @@ cover
 [options]
 safety: mode bmc
 safety: depth 25
+halts: mode bmc
+halts: depth 25
 safety_pdr: mode prove
 progress: mode bmc
-progress: depth 22
+progress: depth 40
 cover: mode cover
-cover: depth 24
+cover: depth 30
 
 [engines]
 safety: smtbmc bitwuzla
+halts: smtbmc bitwuzla
 safety_pdr: abc pdr
 progress: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-progress: read_slang -DFORMAL -DAZD_PROGRESS -DAZD_PROGRESS_BOUND=14 -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
-~progress: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+progress: read_slang -DFORMAL -DAZD_PROGRESS -DAZD_PROGRESS_BOUND=12 -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+halts: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+safety: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+safety_pdr: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+cover: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 prep -top azd_replay_fv
 
 [files]

@@ -36,6 +36,11 @@ module tb;
   logic rev_pop_in;
   logic rev_drop_in;
   logic guard_in;
+  logic retrain_in;
+  logic freeze_in;
+  int retrain_pct = 0;
+  int freeze_pct = 0;
+  bit freeze_on = 0;
   logic calm_q;
   logic [1:0] dlv1_q;
   logic [1:0] dlv2_q;
@@ -68,6 +73,8 @@ module tb;
       .rev_pop_in(rev_pop_in),
       .rev_drop_in(rev_drop_in),
       .guard_in(guard_in),
+      .retrain_in(retrain_in),
+      .freeze_in(freeze_in),
       .calm_q(calm_q),
       .dlv1_q(dlv1_q),
       .dlv2_q(dlv2_q),
@@ -101,11 +108,11 @@ module tb;
   // random stimulus, quiet after the episode's calm point
   task automatic drive(bit calm);
     calm_in = calm;
-    adv_in = pct(adv_pct);
+    adv_in  = pct(adv_pct);
     for (int i = 0; i < 4; i++) begin
-      pk_ctrl_in[i] = pct(25);
-      pk_mark_in[i] = pct(mark_pct);
-      fwd_bad_in[i] = pct(err_pct / 4);
+      pk_ctrl_in[i]   = pct(25);
+      pk_mark_in[i]   = pct(mark_pct);
+      fwd_bad_in[i]   = pct(err_pct / 4);
       fwd_alter_in[i] = pct(err_pct / 4);
     end
     pk_idle_in = 4'($urandom);
@@ -116,6 +123,9 @@ module tb;
     rev_pop_in = pct(pop_pct);
     rev_drop_in = pct(err_pct);
     guard_in = pct(guard_pct);
+    retrain_in = pct(retrain_pct);
+    if (pct(freeze_pct)) freeze_on = !freeze_on;
+    freeze_in = freeze_on;
   endtask
 
   int unsigned delivered = 0;
@@ -132,6 +142,8 @@ module tb;
     void'($value$plusargs("guard_pct=%d", guard_pct));
     void'($value$plusargs("adv_pct=%d", adv_pct));
     void'($value$plusargs("calm_max=%d", calm_max));
+    void'($value$plusargs("retrain_pct=%d", retrain_pct));
+    void'($value$plusargs("freeze_pct=%d", freeze_pct));
     if (calm_max < 0) calm_max = length / 2;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
