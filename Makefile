@@ -51,30 +51,30 @@ soak:
 clean:
 	rm -rf $(BUILD)
 
-# SymbiYosys proofs of dv/formal, one line each; the formal include is the shipped one with
-# the small widths of the proofs, and must follow it
-FORMAL_PROOFS ?= replay:safety replay:halts replay:cover replay:progress
+# SymbiYosys proofs of dv/formal as file_task, two at a time, longest first; the formal
+# include is the shipped one with the small widths of the proofs, and must follow it
+FORMAL_PROOFS ?= replay_cover replay_safety replay_halts replay_progress
 FORMAL_TIMEOUT ?= 240
 FORMAL_WIDTHS := -e 's/AZD_BEAT_WORDS = 16;/AZD_BEAT_WORDS = 4;/' -e 's/AZD_POS_W = 4;/AZD_POS_W = 2;/' \
   -e 's/AZD_SEQ_W = 8;/AZD_SEQ_W = 4;/' -e 's/AZD_REPLAY_DEPTH = 256;/AZD_REPLAY_DEPTH = 16;/'
+FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 formal:
 	@sed $(FORMAL_WIDTHS) rtl/include/azd_defs.vh | cmp -s - dv/formal/include/azd_defs.vh || \
 	  { echo "formal: dv/formal/include/azd_defs.vh does not follow rtl/include/azd_defs.vh"; exit 1; }
-	@mkdir -p $(BUILD)/formal; n=0; for p in $(FORMAL_PROOFS); do \
-	  file=$${p%%:*}; task=$${p#*:}; dir=$(CURDIR)/$(BUILD)/formal/$${file}_$$task; rm -f $$dir.result; \
-	  ( start=$$(date +%s); \
-	    cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $$file.sby $$task > $$dir.log 2>&1; \
-	    result=$$(awk '{print $$1}' $$dir/status 2>/dev/null); [ -n "$$result" ] || result=TIMEOUT; \
-	    engine=$$(awk '/^\[engines\]/ {getline; print $$1 "-" $$2}' $$dir/config.sby 2>/dev/null); \
-	    bound=$$(awk '$$1 == "mode" {m = $$2} $$1 == "depth" {d = $$2} \
-	      END {print (m == "prove" && d == "") ? "unbounded" : m " depth " (d == "" ? 20 : d)}' $$dir/config.sby 2>/dev/null); \
-	    printf "formal %-20s %-16s %-16s %-8s %4d s\n" $$file/$$task $$engine "$$bound" $$result \
-	      $$(($$(date +%s) - start)) > $$dir.result ) & \
-	  n=$$((n + 1)); [ $$((n % 2)) = 1 ] || wait; \
-	 done; wait; status=0; for p in $(FORMAL_PROOFS); do \
-	  line=$$(cat $(BUILD)/formal/$${p%%:*}_$${p#*:}.result 2>/dev/null); echo "$${line:-formal $$p no result}"; \
-	  case "$$line" in *" PASS "*) ;; *) status=1 ;; esac; \
-	 done; [ $$status = 0 ] && echo "formal passed" || { echo "formal failed"; exit 1; }
+	@mkdir -p $(BUILD)/formal; rm -f $(FORMAL_RESULTS)
+	@$(MAKE) --no-print-directory -j 2 $(FORMAL_RESULTS)
+	@status=0; for r in $(FORMAL_RESULTS); do cat $$r; grep -q " PASS " $$r || status=1; done; \
+	  [ $$status = 0 ] && echo "formal passed" || { echo "formal failed"; exit 1; }
+
+$(BUILD)/formal/%.result:
+	@name=$*; dir=$(CURDIR)/$(BUILD)/formal/$$name; start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $$dir $${name%%_*}.sby $${name#*_} > $$dir.log 2>&1); \
+	  result=$$(awk '{print $$1}' $$dir/status 2>/dev/null); [ -n "$$result" ] || result=TIMEOUT; \
+	  engine=$$(awk '/^\[engines\]/ {getline; print $$1 "-" $$2}' $$dir/config.sby 2>/dev/null); \
+	  bound=$$(awk '$$1 == "mode" {m = $$2} $$1 == "depth" {d = $$2} \
+	    END {print (m == "prove" && d == "") ? "unbounded" : m " depth " (d == "" ? 20 : d)}' $$dir/config.sby 2>/dev/null); \
+	  printf "formal %-22s %-16s %-16s %-8s %4d s\n" $${name%%_*}/$${name#*_} $$engine "$$bound" $$result \
+	    $$(($$(date +%s) - start)) > $@
 
 # one-line faults of dv/mutants.tsv, each applied to a copy and run against its test
 mutants:

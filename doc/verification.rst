@@ -404,9 +404,9 @@ forward link        an ordered queue of two beats with any delay. A beat can
 CRC24 and fold      a burst or idle word fails when the receiver's
                     accumulation differs from the transmitter's: after an
                     altered data word, or after a lost beat that held data
-                    words or followed pending data, or a lost REPLAY_START
-                    that followed pending data. Its fold is the number of
-                    its beat.
+                    words or followed pending data, or a REPLAY_START lost
+                    or damaged in every word after pending data. Its fold is
+                    the number of its beat.
 parser              one register stage, fields taken as the checked beat bus
                     of :doc:`microarchitecture` defines them
 commit stage        two cycles of latency, then the rules that the retry

@@ -307,6 +307,8 @@ module azd_replay_env (
           rx_pend  = 1'b0;
         end
       end
+      if (rx_beat.link && rx_beat.ltype == AZD_LTYPE_REPLAY_START && &rx_bad && rx_pend)
+        rx_taint = 1'b1;
     end
   end
 

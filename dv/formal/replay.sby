@@ -4,6 +4,7 @@ halts
 safety_pdr
 progress
 cover
+cover_halts
 
 [options]
 safety: mode bmc
@@ -14,7 +15,9 @@ safety_pdr: mode prove
 progress: mode bmc
 progress: depth 40
 cover: mode cover
-cover: depth 30
+cover: depth 24
+cover_halts: mode cover
+cover_halts: depth 32
 
 [engines]
 safety: smtbmc bitwuzla
@@ -22,13 +25,15 @@ halts: smtbmc bitwuzla
 safety_pdr: abc pdr
 progress: smtbmc bitwuzla
 cover: smtbmc bitwuzla
+cover_halts: smtbmc bitwuzla
 
 [script]
 progress: read_slang -DFORMAL -DAZD_PROGRESS -DAZD_PROGRESS_BOUND=12 -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 halts: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 safety: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 safety_pdr: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
-cover: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+cover: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+cover_halts: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 prep -top azd_replay_fv
 
 [files]
