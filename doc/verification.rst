@@ -462,28 +462,54 @@ wait seen is about 90 cycles). An episode in which either unit raises a
 retrain request is left out of the progress check, because no link manager
 answers it.
 
-=================  ================  =========  ========  ========================
-Proof              Engine            Depth      Result    Time (2 jobs, loaded)
-=================  ================  =========  ========  ========================
-replay/safety      smtbmc bitwuzla   25 cycles  pass      SAFETY_T s
-replay/halts       smtbmc bitwuzla   25 cycles  pass      HALTS_T s
-replay/cover       smtbmc bitwuzla   30 cycles  pass      COVER_T s
-replay/progress    smtbmc bitwuzla   40 cycles  pass      PROG_T s
-=================  ================  =========  ========  ========================
-
 ``replay/safety`` holds the first six properties with no retrain or freeze,
-and ``replay/halts`` holds them with both. The cover run reaches each
-tracked word committed, the second after a rollback and a replay (step 19),
-and the first after a rollback that followed a retrain and one that
-followed a freeze, so the safety depth spans a full recovery. The progress
-bound is tight: a bound of 11 cycles fails at step 29. abc pdr ran on the
-safety properties for 23 minutes, at a 2-word beat, without a result, so
-every safety result here is bounded.
+and ``replay/halts`` holds them with both. ``replay/cover`` reaches each
+tracked word committed, and the second after a rollback and a replay (step
+19), so the safety depth spans one full recovery. The same recovery around a
+retrain or a freeze, with the first word in flight, first completes at step
+31 (task ``cover_halts``, about 4 minutes, outside the target), which is
+beyond the depth of ``replay/halts``. A separate run of ``replay/halts``
+found no failure through step 28 in 27 minutes and was then stopped. The
+progress bound is tight: a bound of 11 cycles fails at step 29. abc pdr ran
+on the safety properties for 23 minutes, at a 2-word beat, without a
+result, so every replay result is bounded.
+
+Commit guard
+~~~~~~~~~~~~
+
+``dv/formal/azd_commit_room_fv.sv`` drives ``azd_rx_commit`` (D2D build, full
+widths) from free inputs and proves the rule of :doc:`flow_control` for the
+slice pools: a segment of words for a packet channel reaches the commit bus
+only if its slice pool (bit 0 of the channel) had room in the previous
+cycle. It also proves that ``cm_guard`` comes only with ``cm_rollback``. For
+the bit-level engine the unit's x constants are made free values and its
+unreset registers, including the memory, start at zero. Without the second
+step abc pdr did not finish within 10 minutes. The AXI request and doorbell
+buffers (``pb_room``) are not covered. The concurrent forms are ``a_room``
+and ``a_guard_is_rollback`` of the unit's bound checker.
+
+Results
+~~~~~~~
+
+Times are wall-clock times of one ``make formal`` run, two proofs at a
+time, on a shared and loaded machine. The whole run took 3 minutes 41
+seconds.
+
+=================  ================  ===========  ========  ======
+Proof              Engine            Depth        Result    Time
+=================  ================  ===========  ========  ======
+replay/safety      smtbmc bitwuzla   25 cycles    pass      68 s
+replay/halts       smtbmc bitwuzla   25 cycles    pass      90 s
+replay/cover       smtbmc bitwuzla   24 cycles    pass      133 s
+replay/progress    smtbmc bitwuzla   40 cycles    pass      67 s
+guard/prove        abc pdr           unbounded    pass      52 s
+guard/cover        smtbmc bitwuzla   12 cycles    pass      20 s
+=================  ================  ===========  ========  ======
 
 These are not proved:
 
-* safety beyond 25 cycles, and progress after a lossy phase, which only the
-  bench checks;
+* replay safety beyond 25 cycles, and so a full recovery around a retrain or
+  a freeze, and progress after a lossy phase, which only the bench checks;
 * a row inserted (repeated) by the lane layer, the split fold of a beat that
   holds two numbers, and loss inside a beat (in the 8-lane map a beat is two
   rows);
