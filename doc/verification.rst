@@ -455,12 +455,15 @@ a_progress          with a calm link from reset, RETRY_TIMEOUT of 24 or more
 
 The properties sit in ``dv/formal/azd_replay_chk.sv`` both as the immediate
 assertions that SymbiYosys takes and as concurrent assertions, which the
-``replay`` bench runs in Verilator. There the environment runs 200 to 500
-episodes per test with random losses up to a random calm point, and
-a_progress holds the word to 250 cycles after the calm point (the longest
-wait seen is about 90 cycles). An episode in which either unit raises a
-retrain request is left out of the progress check, because no link manager
-answers it.
+``replay`` bench runs in Verilator. There the environment runs 200 to 1000
+episodes per test with random losses, retrains and freezes up to a random
+calm point, and a_progress holds the word to 250 cycles after the calm
+point (the longest wait seen is about 90 cycles). Timers are random, and an
+episode in which either unit raises a retrain request is left out of the
+progress check, because no link manager answers it. Test
+``replay_env_spec`` keeps the timers within the rules of :doc:`retry`
+(RETRY_TIMEOUT 40 to 63, ACK_TIMEOUT above it) and fails on any retrain
+request.
 
 ``replay/safety`` holds the first six properties with no retrain or freeze,
 and ``replay/halts`` holds them with both. ``replay/cover`` reaches each

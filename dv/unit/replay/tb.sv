@@ -15,6 +15,7 @@ module tb;
   int pop_pct = 60;
   int mark_pct = 10;
   int calm_max = -1;
+  bit spec_timers = 0;
   int unsigned wait_max = 0;
   bit trace = 0;
 
@@ -146,6 +147,7 @@ module tb;
     void'($value$plusargs("freeze_pct=%d", freeze_pct));
     if (calm_max < 0) calm_max = length / 2;
     trace = $test$plusargs("trace");
+    spec_timers = $test$plusargs("spec_timers");
     void'($urandom(seed));
     rst_n = 1'b0;
     drive(1'b0);
@@ -157,6 +159,12 @@ module tb;
       rst_n = 1'b0;
       retry_timeout_in = 6'($urandom_range(63, 1));
       ack_timeout_in = 7'($urandom_range(127, 1));
+      // timers of the retry chapter: the retry timeout above the round trip and a window
+      // discard, the acknowledge timeout above the retry timeout
+      if (spec_timers) begin
+        retry_timeout_in = 6'($urandom_range(63, 40));
+        ack_timeout_in   = 7'($urandom_range(127, retry_timeout_in + 1));
+      end
       unack_limit_in = 4'($urandom);
       @(negedge clk);
       @(negedge clk);
@@ -224,6 +232,11 @@ module tb;
     $display("episodes %0d, both words committed in %0d, replays in %0d, retrain requests in %0d",
              episodes, delivered, replayed, retrained);
     $display("longest wait of word one after the link turned calm: %0d cycles", wait_max);
+    // with the chapter's timers every episode recovers without a retrain
+    if (spec_timers && retrained != 0) begin
+      $display("TEST FAILED: %0d retrain requests with valid timers", retrained);
+      failed++;
+    end
     if (failed == 0 && delivered > episodes / 2) $display("TEST PASSED");
     else $display("TEST FAILED: %0d failures, %0d episodes delivered", failed, delivered);
     $finish;
