@@ -294,7 +294,9 @@ reaches the commit point is the next one sent, checked through ghost numbers
 that count modulo twice the sequence space) and a liveness property: from
 every reachable state, a state with every sent beat acknowledged and the
 receiver live can be reached. This rules out deadlock and lasting
-starvation once the link stops failing.
+starvation once the link stops failing. The bounded SymbiYosys proofs of
+:doc:`verification` check the same loss, duplication and order properties
+on the RTL of both units.
 
 =============  ==================================================================
 Model          Covers
