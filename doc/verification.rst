@@ -409,7 +409,9 @@ CRC24 and fold      a burst or idle word fails when the receiver's
                     the number of its beat.
 parser              one register stage, fields taken as the checked beat bus
                     of :doc:`microarchitecture` defines them
-commit stage        two cycles of latency, then the rules that the retry
+commit stage        a latency of one cycle in the proofs (the shortest, so
+                    that the depth holds the most recovery) and three in
+                    the bench, then the rules that the retry
                     chapter assumes: rolls back once on an abort while
                     running, on a bad word, and at any beat for the commit
                     guard, commits at each good burst or idle word, and
@@ -450,7 +452,7 @@ a_consecutive       the commit stage receives consecutive numbers from a
 a_no_link_word      no link word reaches the commit stage
 a_progress          with a calm link from reset, RETRY_TIMEOUT of 24 or more
                     and ACK_TIMEOUT off, the first tracked word is committed
-                    within 12 cycles of leaving the packer
+                    within 11 cycles of leaving the packer
 ==================  ==========================================================
 
 The properties sit in ``dv/formal/azd_replay_chk.sv`` both as the immediate
@@ -468,14 +470,16 @@ request.
 ``replay/safety`` holds the first six properties with no retrain or freeze,
 and ``replay/halts`` holds them with both. ``replay/cover`` reaches each
 tracked word committed, and the second after a rollback and a replay (step
-19), so the safety depth spans one full recovery. The same recovery around a
-retrain or a freeze, with the first word in flight, first completes at step
-31 (task ``cover_halts``, about 4 minutes, outside the target), which is
-beyond the depth of ``replay/halts``. A separate run of ``replay/halts``
-found no failure through step 28 in 27 minutes and was then stopped. The
-progress bound is tight: a bound of 11 cycles fails at step 29. abc pdr ran
-on the safety properties for 23 minutes, at a 2-word beat, without a
-result, so every replay result is bounded.
+18), so the safety depth spans one full recovery. With the skip of the
+words below ``rr_first`` removed from the commit stand-in, ``replay/safety``
+fails at step 23 with a tracked word committed twice. The same recovery
+around a retrain or a freeze, with the first word in flight, completes
+later than step 25 (task ``cover_halts``, outside the target), so a retrain
+or freeze is checked at the depth of ``replay/halts`` only when it comes
+early. The progress bound is tight for the depth: a bound of 10 fails at step 38. It
+holds for traces of 40 cycles from reset, not for a link that has run longer. abc pdr ran on the safety
+properties for 23 minutes, at a 2-word beat, without a result, so every
+replay result is bounded.
 
 Commit guard
 ~~~~~~~~~~~~

@@ -1,7 +1,9 @@
 // one data direction: the retry transmitter of one side, a lossy link, the retry receiver
 // of the other side and stand-ins for the packer, the parser, the commit stage and the
 // reverse direction, all written from the retry and link format chapters
-module azd_replay_env (
+module azd_replay_env #(
+    parameter integer CM_LAT = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic calm_in,
@@ -43,7 +45,6 @@ module azd_replay_env (
   localparam integer SW = AZD_SEQ_W;
   localparam integer PW = AZD_POS_W;
   localparam integer RUN_MAX = 3;
-  localparam integer CM_LAT = 2;
   localparam integer WAIT_MAX = 255;
 
   // the transmitter packs a link word's fields by their widths, so with a narrow sequence

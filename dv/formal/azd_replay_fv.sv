@@ -42,7 +42,10 @@ module azd_replay_fv (
   logic [7:0] wait1_q;
   logic retrain_seen_q;
 
-  azd_replay_env u_env (
+  // the shortest commit latency lets the depth hold the most recovery
+  azd_replay_env #(
+      .CM_LAT(1)
+  ) u_env (
       .clk(clk),
       .rst_n(rst_n),
       .calm_in(calm_in),

@@ -54,7 +54,9 @@ module tb;
   logic [7:0] wait1_q;
   logic retrain_seen_q;
 
-  azd_replay_env u_env (
+  azd_replay_env #(
+      .CM_LAT(3)
+  ) u_env (
       .clk(clk),
       .rst_n(rst_n),
       .calm_in(calm_in),
