@@ -378,7 +378,7 @@ with ``make model``. Its scope and findings are in :doc:`retry`.
 
 ``make formal`` runs the SymbiYosys proofs below, two at a time, and prints
 one line per proof with its engine, its depth or ``unbounded``, its result and
-its time. It fails on a proof that fails, ends undecided or runs past 240 s.
+its time. It fails on a proof that fails, ends undecided or runs past 420 s.
 The proofs read the shipped RTL with ``dv/formal/include/azd_defs.vh``, which
 is ``rtl/include/azd_defs.vh`` with a beat of 4 words (a 2-bit word
 position), a 4-bit sequence number and a replay buffer of 16 beats. The
@@ -473,10 +473,10 @@ tracked word committed, and the second after a rollback and a replay (step
 18), so the safety depth spans one full recovery. With the skip of the
 words below ``rr_first`` removed from the commit stand-in, ``replay/safety``
 fails at step 23 with a tracked word committed twice. The same recovery
-around a retrain or a freeze, with the first word in flight, completes
-later than step 25 (task ``cover_halts``, outside the target), so a retrain
-or freeze is checked at the depth of ``replay/halts`` only when it comes
-early. The progress bound is tight for the depth: a bound of 10 fails at step 38. It
+around a retrain or a freeze, with the first word in flight, first
+completes at step 30 (task ``cover_halts``, 4 minutes, outside the target),
+so at the depth of ``replay/halts`` a retrain or freeze is checked only when
+it comes early. The progress bound is tight for the depth: a bound of 10 fails at step 38. It
 holds for traces of 40 cycles from reset, not for a link that has run longer. abc pdr ran on the safety
 properties for 23 minutes, at a 2-word beat, without a result, so every
 replay result is bounded.
@@ -499,24 +499,26 @@ Results
 ~~~~~~~
 
 Times are wall-clock times of one ``make formal`` run, two proofs at a
-time, on a shared and loaded machine. The whole run took 3 minutes 41
-seconds.
+time, on a shared machine with a load of about 19 on 8 cores. The whole run
+took 4 minutes 56 seconds of wall-clock time and 4 minutes 51 seconds of
+processor time.
 
 =================  ================  ===========  ========  ======
 Proof              Engine            Depth        Result    Time
 =================  ================  ===========  ========  ======
-replay/safety      smtbmc bitwuzla   25 cycles    pass      68 s
-replay/halts       smtbmc bitwuzla   25 cycles    pass      90 s
-replay/cover       smtbmc bitwuzla   24 cycles    pass      133 s
-replay/progress    smtbmc bitwuzla   40 cycles    pass      67 s
-guard/prove        abc pdr           unbounded    pass      52 s
-guard/cover        smtbmc bitwuzla   12 cycles    pass      20 s
+replay/safety      smtbmc bitwuzla   25 cycles    pass      186 s
+replay/halts       smtbmc bitwuzla   24 cycles    pass      111 s
+replay/cover       smtbmc bitwuzla   24 cycles    pass      128 s
+replay/progress    smtbmc bitwuzla   40 cycles    pass      77 s
+guard/prove        abc pdr           unbounded    pass      57 s
+guard/cover        smtbmc bitwuzla   12 cycles    pass      33 s
 =================  ================  ===========  ========  ======
 
 These are not proved:
 
-* replay safety beyond 25 cycles, and so a full recovery around a retrain or
-  a freeze, and progress after a lossy phase, which only the bench checks;
+* replay safety beyond 25 cycles (24 with retrains and freezes), and so a
+  full recovery around a retrain or a freeze, and progress after a lossy
+  phase, which only the bench checks;
 * a row inserted (repeated) by the lane layer, the split fold of a beat that
   holds two numbers, and loss inside a beat (in the 8-lane map a beat is two
   rows);

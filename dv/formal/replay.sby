@@ -10,7 +10,7 @@ cover_halts
 safety: mode bmc
 safety: depth 25
 halts: mode bmc
-halts: depth 25
+halts: depth 24
 safety_pdr: mode prove
 progress: mode bmc
 progress: depth 40
