@@ -476,10 +476,11 @@ fails at step 23 with a tracked word committed twice. The same recovery
 around a retrain or a freeze, with the first word in flight, first
 completes at step 30 (task ``cover_halts``, 4 minutes, outside the target),
 so at the depth of ``replay/halts`` a retrain or freeze is checked only when
-it comes early. The progress bound is tight for the depth: a bound of 10 fails at step 38. It
-holds for traces of 40 cycles from reset, not for a link that has run longer. abc pdr ran on the safety
-properties for 23 minutes, at a 2-word beat, without a result, so every
-replay result is bounded.
+it comes early. The progress bound is tight for the depth, since a bound of
+10 fails at step 38. It holds for traces of 40 cycles from reset, not for a
+link that has run longer. abc pdr ran on the safety properties for 23
+minutes, at a 2-word beat, without a result, so every replay result is
+bounded.
 
 Commit guard
 ~~~~~~~~~~~~
