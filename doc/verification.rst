@@ -110,6 +110,8 @@ pack           BurstShort spacing, idle padding, three bursts closed in one
                beat, doorbell insertion at the next burst boundary
 retry          retry transmitter and receiver over a lossy channel, errors in
                sequence and CRC fields, acknowledge loss alone
+replay         the environment of the replay proof below at random, episode by
+               episode, with the proof's properties as concurrent assertions
 reasm          interleaved bursts of many channels, stalled channels, row
                release, three segments per beat
 fc             chunk order, reset-calendar loss, calendar age, thresholds and
@@ -418,5 +420,161 @@ Models and proofs
 -----------------
 
 A Murphi model of the retry and acknowledge messages over a lossy link runs
-with ``make model``. SymbiYosys proves at small widths that replay neither
-loses nor duplicates data. Their scope and findings are in :doc:`retry`.
+with ``make model``. Its scope and findings are in :doc:`retry`.
+
+``make formal`` runs the SymbiYosys proofs below, two at a time, and prints
+one line per proof with its engine, its depth or ``unbounded``, its result and
+its time. It fails on a proof that fails, ends undecided or runs past 420 s.
+The proofs read the shipped RTL with ``dv/formal/include/azd_defs.vh``, which
+is ``rtl/include/azd_defs.vh`` with a beat of 4 words (a 2-bit word
+position), a 4-bit sequence number and a replay buffer of 16 beats. The
+target fails if that file differs from the shipped one in any other line.
+
+Replay environment
+~~~~~~~~~~~~~~~~~~
+
+The environment joins ``azd_retry_tx`` of one side to ``azd_retry_rx`` of the
+other. Everything around them is a stand-in written from :doc:`retry` and
+:doc:`link_format`, and every choice below is free in the proof.
+
+==================  ==========================================================
+Part                Stand-in
+==================  ==========================================================
+packer              beats of data words and burst or idle words in any mix,
+                    with at most 3 data words in a row, offered on every beat
+                    enable that the transmitter does not hold
+forward link        an ordered queue of two beats with any delay. A beat can
+                    be lost whole, but never two in a row outside a freeze.
+                    Any word can be flagged bad, and any data word can be
+                    altered.
+CRC24 and fold      a burst or idle word fails when the receiver's
+                    accumulation differs from the transmitter's: after an
+                    altered data word, or after a lost beat that held data
+                    words or followed pending data, or a REPLAY_START lost
+                    or damaged in every word after pending data. Its fold is
+                    the number of its beat.
+parser              one register stage, fields taken as the checked beat bus
+                    of :doc:`microarchitecture` defines them
+commit stage        a latency of one cycle in the proofs (the shortest, so
+                    that the depth holds the most recovery) and three in
+                    the bench, then the rules that the retry
+                    chapter assumes: rolls back once on an abort while
+                    running, on a bad word, and at any beat for the commit
+                    guard, commits at each good burst or idle word, and
+                    resumes only on ``rr_resume``, skipping the words below
+                    ``rr_first``
+reverse direction   the receiver's requests and its ``rr_ack_seq`` in an
+                    ordered queue of two messages, each delayed or lost
+link manager        link up from the cycle after reset. In the ``halts``
+                    proof a retrain can drop the link for one or more cycles
+                    at any time, which empties both queues, and a freeze can
+                    stop both retry units at any time. There is no peer
+                    reset.
+registers           RETRY_TIMEOUT 0 to 63, ACK_TIMEOUT 0 to 127 and
+                    UNACK_LIMIT 0 to 15, chosen in reset
+==================  ==========================================================
+
+Once the link turns calm it loses nothing more, every beat enable is taken and
+both queues deliver in the next cycle. Both accumulations restart at link-up,
+as :doc:`link_format` requires.
+
+Every data word carries zero except two tracked words, marked 1 and 2, which
+the packer places at any two points of the stream. Because the retry units
+pass data words through without looking at them, two words at free positions
+stand for any two words sent (the data-independence argument of Wolper), so
+the properties below cover every word.
+
+==================  ==========================================================
+Property            Statement
+==================  ==========================================================
+a_once_one,         each tracked word is committed at most once
+a_once_two
+a_order             the second tracked word is never committed before the
+                    first, so no word is lost ahead of a later one and words
+                    are committed in order
+a_resume_point      a beat with ``rr_resume`` starts at the commit point
+a_consecutive       the commit stage receives consecutive numbers from a
+                    resume
+a_no_link_word      no link word reaches the commit stage
+a_progress          with a calm link from reset, RETRY_TIMEOUT of 24 or more
+                    and ACK_TIMEOUT off, the first tracked word is committed
+                    within 11 cycles of leaving the packer
+==================  ==========================================================
+
+The properties sit in ``dv/formal/azd_replay_chk.sv`` both as the immediate
+assertions that SymbiYosys takes and as concurrent assertions, which the
+``replay`` bench runs in Verilator. There the environment runs 200 to 1000
+episodes per test with random losses, retrains and freezes up to a random
+calm point, and a_progress holds the word to 250 cycles after the calm
+point (the longest wait seen is about 90 cycles). Timers are random, and an
+episode in which either unit raises a retrain request is left out of the
+progress check, because no link manager answers it. Test
+``replay_env_spec`` keeps the timers within the rules of :doc:`retry`
+(RETRY_TIMEOUT 40 to 63, ACK_TIMEOUT above it) and fails on any retrain
+request.
+
+``replay/safety`` holds the first six properties with no retrain or freeze,
+and ``replay/halts`` holds them with both. ``replay/cover`` reaches each
+tracked word committed, and the second after a rollback and a replay (step
+18), so the safety depth spans one full recovery. With the skip of the
+words below ``rr_first`` removed from the commit stand-in, ``replay/safety``
+fails at step 23 with a tracked word committed twice. The same recovery
+around a retrain or a freeze, with the first word in flight, first
+completes at step 30 (task ``cover_halts``, 4 minutes, outside the target),
+so at the depth of ``replay/halts`` a retrain or freeze is checked only when
+it comes early. The progress bound is tight for the depth, since a bound of
+10 fails at step 38. It holds for traces of 40 cycles from reset, not for a
+link that has run longer. abc pdr ran on the safety properties for 23
+minutes, at a 2-word beat, without a result, so every replay result is
+bounded.
+
+Commit guard
+~~~~~~~~~~~~
+
+``dv/formal/azd_commit_room_fv.sv`` drives ``azd_rx_commit`` (D2D build, full
+widths) from free inputs and proves the rule of :doc:`flow_control` for the
+slice pools: a segment of words for a packet channel reaches the commit bus
+only if its slice pool (bit 0 of the channel) had room in the previous
+cycle. It also proves that ``cm_guard`` comes only with ``cm_rollback``. For
+the bit-level engine the unit's x constants are made free values and its
+unreset registers, including the memory, start at zero. Without the second
+step abc pdr did not finish within 10 minutes. The AXI request and doorbell
+buffers (``pb_room``) are not covered. The concurrent forms are ``a_room``
+and ``a_guard_is_rollback`` of the unit's bound checker.
+
+Results
+~~~~~~~
+
+Times are wall-clock times of one ``make formal`` run, two proofs at a
+time, on a shared machine with a load of about 19 on 8 cores. The whole run
+took 4 minutes 56 seconds of wall-clock time and 4 minutes 51 seconds of
+processor time.
+
+=================  ================  ===========  ========  ======
+Proof              Engine            Depth        Result    Time
+=================  ================  ===========  ========  ======
+replay/safety      smtbmc bitwuzla   25 cycles    pass      186 s
+replay/halts       smtbmc bitwuzla   24 cycles    pass      111 s
+replay/cover       smtbmc bitwuzla   24 cycles    pass      128 s
+replay/progress    smtbmc bitwuzla   40 cycles    pass      77 s
+guard/prove        abc pdr           unbounded    pass      57 s
+guard/cover        smtbmc bitwuzla   12 cycles    pass      33 s
+=================  ================  ===========  ========  ======
+
+These are not proved:
+
+* replay safety beyond 25 cycles (24 with retrains and freezes), and so a
+  full recovery around a retrain or a freeze, and progress after a lossy
+  phase, which only the bench checks;
+* a row inserted (repeated) by the lane layer, the split fold of a beat that
+  holds two numbers, and loss inside a beat (in the 8-lane map a beat is two
+  rows);
+* peer reset, freezes that start at different times on the two sides, and
+  the other data direction;
+* the parser, the stamp and the commit stage themselves, which are
+  stand-ins.
+
+The transmitter builds a link word by concatenating its fields at their
+widths, so with a 4-bit sequence number the type and sequence fields sit
+lower than :doc:`link_format` places them. The environment reads them there.
+At the shipped 8-bit width the positions match.
