@@ -374,3 +374,49 @@ Models and proofs
 A Murphi model of the retry and acknowledge messages over a lossy link runs
 with ``make model``. SymbiYosys proves at small widths that replay neither
 loses nor duplicates data. Their scope and findings are in :doc:`retry`.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds 30 one-line faults. ``scripts/mutants.py draw``
+shuffles the candidate lines of a unit with shuf and takes its share once the
+unit's own tests pass, and half of the rows change control logic. Each row
+gives the file, line, old text, new text and the bench and test that must
+fail with the fault. Rows are only appended.
+
+``make mutants`` first runs every named test on the unchanged design, and a
+row whose test does not pass there fails. Each fault is then written into a
+copy of the tree, and its test is compiled and run with the flags of
+``make test``. When another change has moved a row's line, the one line of
+the file that holds the old text is used and the run reports the move. A
+row fails when its old text is neither at its line nor on exactly one other
+line.
+
+A fault is caught when its test fails, an assertion fires or the cycle
+watchdog expires. A build error or a wall-clock time-out is never a kill. A
+fault that survives must be proved equivalent by the SymbiYosys script named
+in its row, and the run repeats that proof, which must pass within the run's
+time limit. Each proof compares the original and the faulty copy after a
+common reset, and all but the M11 proof start registers that have no reset
+at zero in both copies. At most two rows may be waived instead, each with
+its reason.
+
+====  ==========================  ============================================
+Row   Unit                        Proof
+====  ==========================  ============================================
+M02   lane transmitter            k-induction over a miter with register
+                                  correspondence
+M04   lane receiver               PDR on the received words while valid
+M11   link manager                PDR on every output
+M13   receive egress              PDR on the stream outputs while valid
+M21   receive commit stage        k-induction in both builds
+====  ==========================  ============================================
+
+M25 is the one waived row. The fault changes a scheduler engine's active
+flag while reset is asserted. The counterexample that the bounded run
+``dv/formal/mutants/M25.sby`` finds with free inputs offers queue records in
+the first cycle after reset. No queue can do that, because the queues leave
+reset with the scheduler and a write reaches the records two cycles after it
+is accepted. Every tx_sched test gives the same scheduler outputs in every
+cycle with and without the fault. An equivalence proof that assumes the
+queues' reset behaviour is not written.
