@@ -417,6 +417,8 @@ flag while reset is asserted. The counterexample that the bounded run
 ``dv/formal/mutants/M25.sby`` finds with free inputs offers queue records in
 the first cycle after reset. No queue can do that, because the queues leave
 reset with the scheduler and a write reaches the records two cycles after it
-is accepted. Every tx_sched test gives the same scheduler outputs in every
-cycle with and without the fault. An equivalence proof that assumes the
+is accepted. With every record kept empty during reset and in the first
+cycle after it, ``dv/formal/mutants/M25_queues.sby`` finds no output
+difference in the first four cycles, a bound of depth 4. Every tx_sched test
+gives the same scheduler outputs in every cycle with and without the fault. An equivalence proof that assumes the
 queues' reset behaviour is not written.
