@@ -77,8 +77,9 @@ $(BUILD)/formal/%.result:
 	    $$(($$(date +%s) - start)) > $@
 
 # one-line faults of dv/mutants.tsv, each applied to a copy and run against its test
+# MUTANT_PROOFS=1 repeats the equivalence proofs of the survivors, which takes over an hour
 mutants:
-	@python3 scripts/mutants.py run --jobs $(JOBS)
+	@python3 scripts/mutants.py run --jobs $(JOBS) $(if $(MUTANT_PROOFS),--proofs)
 
 # line and branch coverage of rtl/ over every test list, and the cover points of the test plan
 COVERAGE_TARGET ?= 90
