@@ -209,10 +209,11 @@ top_link_fail_axi        nine lanes stick each way with AXI in   SLVERR as predi
 top_axi_read_interleave  random reads and writes both ways with  invariants, each completer memory
                          both memories interleaving read data    equal to the model, interleaved
                          of up to 4 or 8 reads                   beats seen at both memories
-top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, no request
-                         nine lanes stick each way, then the     answered SLVERR issued after the
-                         lanes return                            link is up again, each memory
-                                                                 equal to the model byte for byte
+top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, a request
+                         nine lanes stick each way, then the     answered SLVERR executed at most
+                         lanes return                            once and ahead of later requests,
+                                                                 no packet lost, each memory equal
+                                                                 to the model byte for byte
 top_peer_reset_resp      a side is reset while long reads are    no hang, new reads of the same IDs
                          in flight both ways and read data is    get their own data, no response
                          taken slowly                            exceeds the words its tag reserved

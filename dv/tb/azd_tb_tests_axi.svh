@@ -1047,11 +1047,13 @@ function automatic void tunnel_report();
       r, tl_requests[r], tl_responses[r], tl_resp_total[r], tl_late_words[r], tl_orphan_words[r] + tl_orphan_words[1-r]);
 endfunction
 
-// what each completer executed of the requests its requester answered with SLVERR at a new epoch: such a
-// request may be issued, and a write may write its first beats as sent, only until the link is up again.
-// Each such write leaves the far memory exactly as the completer wrote it. Writes in flight never overlap
-// another transaction in flight, so the reference memory takes the written beats of an answered write once
-// it is answered, and those that follow as they are written.
+// what each completer executed of the requests its requester answered with SLVERR. After a peer reset
+// such a request may be issued, and a write may write its first beats as sent, only until the link is up
+// again. After a link failure it may also execute later, at most once and before every request accepted
+// after the failure, which the completer order check of the reference model covers. Each such write
+// leaves the far memory exactly as the completer wrote it. Writes in flight never overlap another
+// transaction in flight, so the reference memory takes the written beats of an answered write once it is
+// answered, and those that follow as they are written.
 bit exec_check = 0;
 longint unsigned exec_link_up[2] = '{'1, '1};
 bit exec_resolved[int unsigned];
@@ -1142,15 +1144,17 @@ always @(negedge clk)
   end
 
 // requests answered SLVERR before the link was up again and issued, or written with data, after it; the
-// link is up again no later than the first REPLAY_START of the completer side after the new epoch
-function automatic void exec_final();
+// link is up again no later than the first REPLAY_START of the completer side after the event. Only a
+// peer reset forbids them, so after a link failure they are counted.
+function automatic void exec_final(bit allowed);
   longint unsigned answered;
   foreach (exec_events[i]) begin
     answered = slverr_of(exec_events[i].dir, exec_events[i].sent.tag);
     if (answered != '1 && answered < exec_link_up[exec_events[i].dir] &&
         exec_events[i].at > exec_link_up[exec_events[i].dir]) begin
       exec_after_slverr[exec_events[i].dir]++;
-      check_fail($sformatf(
+      if (!allowed)
+        check_fail($sformatf(
                  "dir %0d completer %s %s at cycle %0d, answered SLVERR at cycle %0d, link up again by cycle %0d",
                  exec_events[i].dir, exec_events[i].beat < 0 ? "issued" :
                  $sformatf("wrote beat %0d of", exec_events[i].beat), refm.axi_describe(exec_events[i].sent),
@@ -1270,8 +1274,9 @@ task automatic test_axi_read_interleave();
 endtask
 
 // long writes and reads in flight both ways when nine lanes stick in each direction, then the lanes return:
-// every response is one the specification allows for that request, no request answered with SLVERR is
-// executed afterwards, and each far memory holds exactly the writes executed before their answers
+// every response is one the specification allows for that request, a request answered with SLVERR is
+// executed at most once and ahead of every later request, no packet is lost, and each far memory holds
+// exactly the writes the completer executed
 task automatic test_link_fail_inflight();
   int lanes[$];
   bit found;
@@ -1311,14 +1316,9 @@ task automatic test_link_fail_inflight();
   end
   repeat ($urandom_range(400)) @(posedge clk);
 
-  // nine lanes stick in each direction; the failure ends the epoch, so packets in flight may be lost or
-  // flagged as at a reset
+  // nine lanes stick in each direction; the failure keeps the epochs, so no packet may be lost
   for (int l = 0; l < Lanes; l++) lanes.push_back(l);
   lanes.shuffle();
-  refm.open_loss_window(0);
-  refm.open_loss_window(1);
-  refm.db_loss(0);
-  refm.db_loss(1);
   refm.axi_event_start(0);
   refm.axi_event_start(1);
   fail_at = cycle;
@@ -1354,8 +1354,6 @@ task automatic test_link_fail_inflight();
   end
   link_up(120 * mf_len + 40000);
   exec_mark_link_up();
-  refm.close_loss_window(0);
-  refm.close_loss_window(1);
   refm.axi_event_end(0);
   refm.axi_event_end(1);
   repeat (6 * mf_len) @(posedge clk);
@@ -1375,9 +1373,9 @@ task automatic test_link_fail_inflight();
   axi_wait_idle(200000);
   drain(200000);
   axi_memory_check();
-  exec_final();
+  exec_final(1);
   $display(
-      "link up again for requests of a at cycle %0d and of b at cycle %0d; requests answered SLVERR and executed after that: %0d and %0d; writes answered SLVERR: %0d and %0d, of which written in part or whole: %0d and %0d",
+      "link up again for requests of a at cycle %0d and of b at cycle %0d; requests answered SLVERR and executed after that (allowed after a failure): %0d and %0d; writes answered SLVERR: %0d and %0d, of which written in part or whole: %0d and %0d",
       exec_link_up[0], exec_link_up[1], exec_after_slverr[0], exec_after_slverr[1], exec_slverr_writes[0],
       exec_slverr_writes[1], exec_slverr_applied[0], exec_slverr_applied[1]);
   if (exec_slverr_writes[0] + exec_slverr_writes[1] == 0) fail_now("no write was answered with SLVERR");
@@ -1479,7 +1477,7 @@ task automatic test_peer_reset_resp();
   counter_read(1, AZD_CNT_PEER_RESET, count);
   if (count != 1) fail_now($sformatf("side b counted %0d peer resets, expected 1", count));
   axi_memory_check();
-  exec_final();
+  exec_final(0);
   tunnel_report();
   finish_test();
 endtask
