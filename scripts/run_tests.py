@@ -167,8 +167,13 @@ def main():
                         help="build with coverage into build/cov, run, merge and report")
     parser.add_argument("--target", type=float, default=90.0, help="line and branch target in percent")
     parser.add_argument("bench", nargs="*", help="bench names to run (default all)")
+    parser.add_argument("--report", action="store_true",
+                        help="only merge and report the coverage data already in build/cov")
     opts = parser.parse_args()
     build = COVERAGE if opts.coverage else BUILD
+    if opts.report:
+        data = [f for f in sorted(COVERAGE.glob("*/*.dat")) if not f.name.startswith("Vtb")]
+        return 0 if coverage_report(data, opts.target) else 1
 
     selected = benches(opts.bench)
     if not selected:
