@@ -37,6 +37,13 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 # thousand cells
 ifneq ($(filter azd_d2d_top azd_c2c_top,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
+
+# The front end makes a module of every instance (704 in D2D, each lane
+# three times over), so every one is mapped on its own, and the speed script
+# of ABC, ten rounds of restructuring per module, kept the D2D top in mapping
+# for hours. The tops are mapped with the single-pass script instead. Timing
+# figures of the tops are therefore those of that mapping, before placement.
+export ABC_AREA = 1
 endif
 
 # ram macros used by the wrappers
