@@ -21,7 +21,7 @@ Receive buffers
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
 slice pool, D2D        512          rows   200        312        256
-slice pool, C2C        512          rows   214        298        256
+slice pool, C2C        512          rows   198        314        256
 AXI request buffer     8192         words  3200 min   4064       3584
 doorbell buffer        512          words  287 max    224        160
 AXI response buffer    3072         words  reserved   none       none
@@ -157,35 +157,42 @@ C2C loop
 The C2C thresholds come from the loop as built. The out-of-band part, from a
 change of the states offered to ``azd_oob_fc_tx`` to the good round that
 carries it reaching the far core, is measured by the ``oob_fc`` bench
-(``oob_loop`` and ``oob_loop_b``, 80 random changes with ``fc_clk`` drifting
-by up to 3000 ppm), and its worst case was 327 cycles. The other steps are
-the pipeline figures of :doc:`pipeline`, with the 11 cycles by which the
-forward path exceeds its budget.
+(``oob_loop`` and ``oob_loop_b``, 40 random changes each with ``fc_clk``
+drifting by up to 3000 ppm). Its worst case was 296 cycles, and no other seed
+of the loop test (11 to 14) exceeded it. The other steps are the pipeline
+figures of :doc:`pipeline`, with the 11 cycles by which the forward path
+exceeds its budget.
 
 ==========================================================  =======
 Step                                                        Cycles
 ==========================================================  =======
-pool count updated and compared                             4
-out-of-band part, measured worst case                       327
+pool count updated and compared                             3
+out-of-band part, measured worst case                       296
 calendar entry to ``fc_xon`` and sampled by the scheduler   3
 stamp for beats past the gate                               4
 stamp to CRC24 check, 8-lane map, as built                  69
 commit and pool write                                       5
-total, budget 380                                           412
+total, budget 380                                           380
 ==========================================================  =======
 
-The out-of-band part holds up to 12 ``fc_clk`` periods for the states to
-reach the transmitter, up to one round of waiting for the next round start,
-the round itself, and the check and crossing on the far side. At one beat
-per two cycles the loop brings 206 beats, and with ``H`` the headroom is 214
-rows, so POOL_THRESH.XOFF is 298.
+The out-of-band part holds up to 3 ``fc_clk`` periods for the states to
+reach the transmitter through their synchronizers, up to one round of
+waiting for the next round start, the round itself, and the check and
+crossing on the far side. At one beat per two cycles the loop brings 190
+beats, and with ``H`` the headroom is 198 rows, so POOL_THRESH.XOFF is 314.
 
-The ``top_c2c_sink_stall`` test checks the result: with every sink of one
-side stalled under uniform 64 to 1518-byte traffic on all channels, the
-pools peaked 121 rows past the threshold (``make test``, seed 1). The figure
-is below the headroom because a beat carries words of both slices only part
-of the time, and the same peak with a threshold of 314 shows that this run
-is bounded by its sources, so it does not measure the loop itself.
+The ``top_c2c_fc_loop`` test measures the loop at the top level. Slice 0 of
+side b fills with its sinks stalled while side a sends 1518-byte packets to
+that slice alone, four times in one run so that the XOFF meets the round at
+different points. The test fails when the loop exceeds 380 cycles or the
+rows gained after the threshold exceed the headroom.
+
+The ``top_c2c_sink_stall`` test checks the result under mixed traffic: with
+every sink of one side stalled under uniform 64 to 1518-byte traffic on all
+channels, the pools peaked 121 rows past a threshold of 298 (``make test``,
+seed 1). The figure is below the headroom
+because a beat carries words of both slices only part of the time, so this
+run is bounded by its sources and does not measure the loop itself.
 
 Transmitter
 -----------
@@ -254,8 +261,8 @@ receive errors. A stalled channel therefore holds at most
 ``SHARE_LIMIT <= 312 - 200 - 1 = 111``. The reset value of 24 leaves room for
 four stalled channels in one slice (``4 x 24 + 200 = 296``) before the slice
 turns XOFF, so the other channels of a slice keep flowing while a few of its
-sinks are stalled, before and after a replay. In C2C the headroom is 214 rows
-and the bound is ``24 + 214 = 238`` against 298. The limit is a fairness
+sinks are stalled, before and after a replay. In C2C the headroom is 198 rows
+and the bound is ``24 + 198 = 222`` against 314. The limit is a fairness
 measure, and the pool threshold alone guarantees that no pool overflows.
 
 Commit guard

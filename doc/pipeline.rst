@@ -41,7 +41,7 @@ azd_rx_commit       accepted beat to commit bus                  3       4, plus
                                                                          word
 azd_rx_reasm        commit bus to egress TVALID                  4       8
 azd_rx_reasm        commit to rows held updated                  2       2
-azd_fc              rows held to calendar vector                 2       2
+azd_fc              rows held to calendar vector                 2       1
 azd_fc              checked calendar word to ``fc_xon``          2       2
 azd_regs            APB access                                   0       0
 ==================  ===========================================  ======  =======

@@ -40,7 +40,7 @@ module azd_oob_fc_rx_chk (
 
   // no calendar reaches the core while the receive domain is seen in reset
   a_no_cal_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ofr_cal_valid |-> $past(ofr_rx_up));
+  assert property (@(posedge clk) disable iff (!rst_n) ofr_cal_valid |-> ofr_rx_up);
 
 endmodule
 

@@ -68,11 +68,12 @@ module azd_fc (
 
   // local buffer states
   reg [AZD_SLICES-1:0] fc_pool_off;
-  reg [AZD_PKT_CHANNELS-1:0] fc_share_off;
   reg [AZD_SLICES-1:0] fc_pool_off_nxt;
   reg [AZD_PKT_CHANNELS-1:0] fc_share_nxt;
   reg fc_req_off;
   reg fc_msg_off;
+  reg fc_req_off_nxt;
+  reg fc_msg_off_nxt;
   reg [AZD_CAL_ENTRIES-1:0] fc_cal_nxt;
 
   // received calendar
@@ -99,34 +100,37 @@ module azd_fc (
       fc_share_nxt[c] = rs_ch_rows[((c%AZD_SLICES)*AZD_SLICE_CHANNELS+c/AZD_SLICES)*CHR_W+:CHR_W] >
           reg_share_limit;
     end
+    if (cpl_req_words >= reg_proto_xoff) fc_req_off_nxt = 1'b1;
+    else if (cpl_req_words < reg_proto_xon) fc_req_off_nxt = 1'b0;
+    else fc_req_off_nxt = fc_req_off;
+    if (msg_rx_words >= MSG_XOFF) fc_msg_off_nxt = 1'b1;
+    else if (msg_rx_words < MSG_XON) fc_msg_off_nxt = 1'b0;
+    else fc_msg_off_nxt = fc_msg_off;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fc_pool_off  <= {AZD_SLICES{1'b0}};
-      fc_share_off <= {AZD_PKT_CHANNELS{1'b0}};
-      fc_req_off   <= 1'b0;
-      fc_msg_off   <= 1'b0;
+      fc_pool_off <= {AZD_SLICES{1'b0}};
+      fc_req_off  <= 1'b0;
+      fc_msg_off  <= 1'b0;
     end else begin
-      fc_pool_off  <= fc_pool_off_nxt;
-      fc_share_off <= fc_share_nxt;
-      if (cpl_req_words >= reg_proto_xoff) fc_req_off <= 1'b1;
-      else if (cpl_req_words < reg_proto_xon) fc_req_off <= 1'b0;
-      if (msg_rx_words >= MSG_XOFF) fc_msg_off <= 1'b1;
-      else if (msg_rx_words < MSG_XON) fc_msg_off <= 1'b0;
+      fc_pool_off <= fc_pool_off_nxt;
+      fc_req_off  <= fc_req_off_nxt;
+      fc_msg_off  <= fc_msg_off_nxt;
     end
   end
 
-  // transmit calendar, the response channel always advertising room
+  // transmit calendar from the states as they are registered, the response channel always
+  // advertising room
   always @* begin
     fc_cal_nxt = {AZD_CAL_ENTRIES{1'b0}};
     for (c = 0; c < AZD_PKT_CHANNELS; c = c + 1) begin
-      fc_cal_nxt[c] = ~fc_pool_off[c%AZD_SLICES] & ~fc_share_off[c];
+      fc_cal_nxt[c] = ~fc_pool_off_nxt[c%AZD_SLICES] & ~fc_share_nxt[c];
     end
     if (BUILD == AZD_BUILD_D2D) begin
-      fc_cal_nxt[AZD_CH_AXI_REQ] = ~fc_req_off;
+      fc_cal_nxt[AZD_CH_AXI_REQ] = ~fc_req_off_nxt;
       fc_cal_nxt[AZD_CH_AXI_RSP] = 1'b1;
-      fc_cal_nxt[AZD_CH_MSG] = ~fc_msg_off;
+      fc_cal_nxt[AZD_CH_MSG] = ~fc_msg_off_nxt;
     end
   end
 

@@ -28,9 +28,9 @@ module azd_oob_fc_rx (
   input wire fc_rx_rst_n;
   input wire fc_rx_data;
   input wire fc_rx_sync;
-  output reg ofr_cal_valid;
-  output reg [ENTRIES-1:0] ofr_cal;
-  output reg ofr_cal_fail;
+  output wire ofr_cal_valid;
+  output wire [ENTRIES-1:0] ofr_cal;
+  output wire ofr_cal_fail;
 
   function automatic [3:0] crc4_step2;
     input [3:0] crc;
@@ -231,20 +231,17 @@ module azd_oob_fc_rx (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ofr_rx_up_q   <= 1'b0;
-      ofr_cal_valid <= 1'b0;
-      ofr_cal_fail  <= 1'b0;
       ofr_fail_late <= 1'b0;
     end else begin
-      ofr_rx_up_q <= ofr_rx_up;
-      ofr_cal_valid <= ofr_hs_valid && ofr_hs_data[RES_G] && ofr_rx_up;
+      ofr_rx_up_q   <= ofr_rx_up;
       ofr_fail_late <= ofr_hs_valid && ofr_hs_data[RES_F1];
-      ofr_cal_fail <= (ofr_hs_valid && ofr_hs_data[RES_F0]) || ofr_fail_late ||
-          (ofr_rx_up_q && !ofr_rx_up);
     end
   end
 
-  always @(posedge clk) begin
-    if (ofr_hs_valid) ofr_cal <= ofr_hs_data[ENTRIES-1:0];
-  end
+  // results straight from the handshake's destination registers
+  assign ofr_cal_valid = ofr_hs_valid && ofr_hs_data[RES_G] && ofr_rx_up;
+  assign ofr_cal_fail = (ofr_hs_valid && ofr_hs_data[RES_F0]) || ofr_fail_late ||
+      (ofr_rx_up_q && !ofr_rx_up);
+  assign ofr_cal = ofr_hs_data[ENTRIES-1:0];
 
 endmodule
