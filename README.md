@@ -146,8 +146,25 @@ version, which shortens the path that missed, has not been synthesized.
 `make pnr PNR_UNITS=azd_lane_tx` takes the lane transmitter (8,592 cells)
 through the OpenROAD flow with every net routed, no route DRC violation,
 setup +853 ps and hold +23 ps at the slow corner and setup +1716 ps and hold
-+24 ps at the fast corner. Whole-top synthesis did not complete, and no
-other unit has been through place and route.
++24 ps at the fast corner. No other unit has been through place and route.
+
+Whole-top synthesis has not completed for either top, so there are no cell
+counts per unit or worst paths of a whole top. The runs below were made on
+a machine at a load average of 15 to 36 on 8 cores, where Yosys got about
+half of one core.
+
+| Top | Flow | Reached | Wall time | Peak memory |
+| --- | --- | --- | --- | --- |
+| `azd_d2d_top` | ABC speed script | optimization before mapping, stopped | 58 min | 4.3 GB |
+| `azd_c2c_top` | ABC single-pass script | mapping, 167 of the kept modules, stopped | 62 min | 3.3 GB |
+
+The slang front end makes a module of every instance (704 in D2D, 459 in
+C2C, among them 234 and 98 RAM wrappers), so lanes and slices are mapped
+once per instance. With `SYNTH_HIERARCHICAL` the flow runs the coarse passes
+twice, once to size the modules for `SYNTH_MINIMUM_KEEP_SIZE` and once after
+flattening the small ones. In C2C everything before mapping took 37 minutes,
+and mapping took about 4 minutes for each CRC24 beat module, 2 minutes for
+the packer and more than 7 minutes for one `azd_rx_lists`.
 
 ## Known issues
 
