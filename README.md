@@ -164,7 +164,8 @@ once per instance. With `SYNTH_HIERARCHICAL` the flow runs the coarse passes
 twice, once to size the modules for `SYNTH_MINIMUM_KEEP_SIZE` and once after
 flattening the small ones. In C2C everything before mapping took 37 minutes,
 and mapping took about 4 minutes for each CRC24 beat module, 2 minutes for
-the packer and more than 7 minutes for one `azd_rx_lists`.
+the packer and 12 minutes for one `azd_rx_lists`, whose 2048-entry live-value
+table of three write ports is built of flip-flops.
 
 ## Known issues
 
