@@ -907,6 +907,7 @@ module tb;
     end
     if ($test$plusargs("nominen")) cfg_min_en = 0;
     if ($test$plusargs("bshort16")) cfg_bshort = 16;
+    void'($value$plusargs("bshort=%d", cfg_bshort));
     if ($test$plusargs("hold")) hold_pct = 10;
     if ($test$plusargs("randadv")) adv_mode = 2;
     reset_dut(5);
