@@ -104,7 +104,8 @@ pack           BurstShort spacing, idle padding, three bursts closed in one
 retry          retry transmitter and receiver over a lossy channel, errors in
                sequence and CRC fields, acknowledge loss alone
 reasm          interleaved bursts of many channels, stalled channels, row
-               release, three segments per beat
+               release, three segments per beat, one channel's bursts
+               forwarded one per cycle
 fc             chunk order, reset-calendar loss, calendar age, thresholds and
                share limit
 oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
