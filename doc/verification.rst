@@ -113,7 +113,8 @@ retry          retry transmitter and receiver over a lossy channel, errors in
 replay         the environment of the replay proof below at random, episode by
                episode, with the proof's properties as concurrent assertions
 reasm          interleaved bursts of many channels, stalled channels, row
-               release, three segments per beat
+               release, three segments per beat, one channel's bursts
+               forwarded one per cycle
 fc             chunk order, reset-calendar loss, calendar age, thresholds and
                share limit
 oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
