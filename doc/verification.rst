@@ -351,6 +351,10 @@ Some points have no cover property yet, because they are seen only inside
 the design: a stale REPLAY_START, every calendar chunk lost once, the share
 limit acting, a request waiting for its reservation, counter saturation
 (reached only in the ``regs`` bench) and the C2C error recovery rules.
+Verilator gives a cover property inside a generate loop a single point for
+all iterations, so the points per beat position, EOP_Format, lane, counter
+and interrupt source are counted together until they are written as
+covergroup bins.
 
 Targets
 -------
