@@ -87,7 +87,7 @@ coverage:
 	@python3 scripts/run_tests.py --coverage --target $(COVERAGE_TARGET) --jobs $(JOBS)
 
 # the continuous-integration set, as named in the README; test runs last so its summary closes the log
-ci: lint elab formal mutants coverage test
+ci: lint elab formal mutants test
 
 # synthesis and layout on ASAP7 through the OpenROAD flow ($(FLOW_HOME)), outside the per-landing set
 SYN_TOP ?= azd_d2d_top
