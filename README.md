@@ -148,15 +148,28 @@ through the OpenROAD flow with every net routed, no route DRC violation,
 setup +853 ps and hold +23 ps at the slow corner and setup +1716 ps and hold
 +24 ps at the fast corner. No other unit has been through place and route.
 
-Whole-top synthesis has not completed for either top, so there are no cell
-counts per unit or worst paths of a whole top. The runs below were made on
-a machine at a load average of 15 to 36 on 8 cores, where Yosys got about
-half of one core.
+`make synth SYN_TOP=azd_c2c_top` completed in 79 minutes of wall time
+(49 minutes of CPU, 3.3 GB peak) on a machine at a load average of 15 to
+36 on 8 cores. Mapping took 31 minutes of it. The D2D top was stopped after
+58 minutes (4.3 GB) in the optimization before mapping, with the ABC speed
+script of the earlier configuration, so it has no cell counts or paths.
 
-| Top | Flow | Reached | Wall time | Peak memory |
-| --- | --- | --- | --- | --- |
-| `azd_d2d_top` | ABC speed script | optimization before mapping, stopped | 58 min | 4.3 GB |
-| `azd_c2c_top` | ABC single-pass script | mapping, 167 of the kept modules, stopped | 62 min | 3.3 GB |
+| C2C unit | Cells |
+| --- | --- |
+| `u_rx_reasm1`, `u_rx_reasm0` | 121,596 and 117,395 |
+| `u_tx_sched` | 85,723 |
+| `u_tx_queue0`, `u_tx_queue1` | 71,675 and 71,288 |
+| `u_rx_commit` | 66,055 |
+| `u_lane_tx`, 8 lanes | 62,399 |
+| `u_ctrl_stamp` | 61,856 |
+| `u_lane_rx`, 8 lanes | 61,427 |
+| `u_burst_pack` | 59,198 |
+| `u_rx_parse` | 56,360 |
+| `u_lane_map_tx` | 17,831 |
+| `u_regs` | 13,029 |
+| `u_deskew` | 11,850 |
+| `u_fc`, `u_oob_fc_rx`, `u_link_mgr`, top | 7,225 |
+| total, 178 kept modules | 884,907 |
 
 The slang front end makes a module of every instance (704 in D2D, 459 in
 C2C, among them 234 and 98 RAM wrappers), so lanes and slices are mapped
