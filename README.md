@@ -171,6 +171,13 @@ script of the earlier configuration, so it has no cell counts or paths.
 | `u_fc`, `u_oob_fc_rx`, `u_link_mgr`, top | 7,225 |
 | total, 178 kept modules | 884,907 |
 
+The C2C top meets timing after synthesis at the slow corner: worst setup
+slack +86 ps, total negative slack 0 (`make synth SYN_TOP=azd_c2c_top`,
+2.78 ns, 834 ps port delays, before placement). The worst path runs in the
+packer, from `pk_fill_q` to the count of a packer FIFO. The crossings into
+and out of the out-of-band clocks keep more than 1.9 ns of their one-period
+maximum delays.
+
 The slang front end makes a module of every instance (704 in D2D, 459 in
 C2C, among them 234 and 98 RAM wrappers), so lanes and slices are mapped
 once per instance. With `SYNTH_HIERARCHICAL` the flow runs the coarse passes
