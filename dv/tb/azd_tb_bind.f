@@ -5,3 +5,4 @@ rtl/checkers/azd_ctrl_stamp_chk.sv
 rtl/checkers/azd_crc24_beat_chk.sv
 rtl/checkers/azd_rx_parse_chk.sv
 rtl/checkers/azd_rx_commit_chk.sv
+rtl/checkers/azd_sync_chk.sv
