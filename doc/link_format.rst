@@ -445,10 +445,10 @@ about 20%.
 
 Each engine visits at most one channel per cycle, and a visit sends at most
 what the deficit allows, so under full load the two engines send at most
-twice the mean quantum of the backlogged channels per cycle. Quanta of 64
-bytes or more fill the link. Smaller quanta lower the rate in proportion,
-for example to about 13% of the link with every quantum at 8 bytes, because
-a channel then needs several visits to gather the deficit for one burst.
+twice the mean quantum of the backlogged channels per cycle. Quanta below
+64 bytes therefore cannot fill the link, and the rate falls in proportion,
+to about 13% of the link with every quantum at 8 bytes, because a channel
+then needs several visits to gather the deficit for one burst.
 
 XOFF stops a channel at its next burst boundary. Channel 66 (doorbell) is
 not in the round. A pending message is placed at the next burst boundary
