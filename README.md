@@ -68,6 +68,8 @@ The test command is `make ci`. It runs:
   build;
 - `make elab`: Yosys with slang reads each build and checks for latches,
   combinational loops, undriven and multiply driven nets;
+- `make formal`: the SymbiYosys proofs of `dv/formal` (replay at small
+  widths, the commit guard), one line per proof with its depth;
 - `make mutants`: the one-line faults of `dv/mutants.tsv`, each applied to a
   copy of the design and run against the test named in its row;
 - `make test`: every unit bench and the top-level bench of each build,
@@ -75,7 +77,9 @@ The test command is `make ci`. It runs:
   `known-issue` run and are reported, and do not fail the run.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
-`make soak` runs the 500,000-cycle error soak, `make synth` synthesizes and
+`make coverage` builds every bench with line, branch and cover-point
+coverage and reports it against 90%, `make soak` runs the 500,000-cycle
+error soak, `make synth` synthesizes and
 times a block on ASAP7, and `make pnr` takes the units listed in `PNR_UNITS`
 through place and route.
 
@@ -95,14 +99,14 @@ payload delivered at egress, the lower of the two directions.
 | D2D, 64-byte packets, one slice (reported) | 52.2% | none | `make test` (top_rate_one_slice) |
 | D2D, 1518-byte packets, six sinks stalled (reported) | 96.7% | none | `make test` (top_rate_1518) |
 | one channel of 1518-byte packets alone | 91.2% | 90% | `make test` (top_single_channel) |
-| one channel of 64-byte packets alone, packets per cycle | 0.41 | 0.85 | `make test` (top_single_channel_64) |
+| one channel of 64-byte packets alone, packets per cycle | 0.998 | 0.85 | `make test` (top_single_channel_64) |
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 90.6% of error-free | 80% | `make test` (top_error_soak) |
 | goodput at 1e-6 errors per bit per lane, 506,056 cycles, error bursts and retimer skips | 89.2% of error-free | 80% | `make soak` (top_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
 | tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle | 0.980 | 0.90 | `make test` (top_axi_rate_write) |
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle | 0.941 | 0.90 | `make test` (top_axi_rate_read) |
 | tunnel beside full packet load on every channel, W and R beats per cycle (reported) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
-| doorbell wait under BurstMax load on all 64 packet channels, words after the message slot takes it | 68 | BurstMax/8 + 48 = 80 | `make test` (top_msg_latency) |
+| doorbell wait under BurstMax load on all 64 packet channels, words after the message slot takes it | 32 | one BurstMax (32 words) plus the burst's control word | `make test` (top_msg_latency) |
 | rows gained by a slice after its XOFF commit, 32 blocks of skew both ways | 169 rows in 182 cycles | headroom 200 rows | `make test` (top_fc_loop) |
 | C2C, uniform 64 to 1518-byte packets | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
 | C2C, 64-byte packets | 88.9% | 85% | `make test` (top_c2c_rate_64) |
@@ -136,13 +140,14 @@ delays, before placement):
 | Unit | Cells | Setup slack | Run |
 | --- | --- | --- | --- |
 | `azd_tx_sched` | 69,083 | +276 ps | `make synth SYN_TOP=azd_tx_sched` |
-| `azd_burst_pack`, rebuilt datapath, previous version | 58,299 (32 macros) | -148 ps | `make synth SYN_TOP=azd_burst_pack` |
+| `azd_burst_pack`, with the doorbell merge at its output | 68,431 | +554 ps | `make synth SYN_TOP=azd_burst_pack` |
+| `azd_burst_pack`, rebuilt datapath, before the doorbell merge | 58,115 | +271 ps | `make synth SYN_TOP=azd_burst_pack` |
 | `azd_burst_pack` before the rebuild | 156,807 | +496 ps | `make synth SYN_TOP=azd_burst_pack` |
 | `azd_axi_req` | 102,437 | +658 ps | `make synth SYN_TOP=azd_axi_req` |
 | `azd_axi_cpl` (64 register-file macros) | 99,916 | +564 ps | `make synth SYN_TOP=azd_axi_cpl` |
+| `azd_rx_reasm` | 114,304 | +1023 ps | `make synth SYN_TOP=azd_rx_reasm` |
 
-The other units met timing alone in earlier runs. The packer's final
-version, which shortens the path that missed, has not been synthesized.
+The other units met timing alone in earlier runs.
 `make pnr PNR_UNITS=azd_lane_tx` takes the lane transmitter (8,592 cells)
 through the OpenROAD flow with every net routed, no route DRC violation,
 setup +853 ps and hold +23 ps at the slow corner and setup +1716 ps and hold
@@ -192,70 +197,57 @@ table of three write ports is built of flip-flops.
 Each line is a feature not yet built, a missed target, a test that fails or
 a weakness, with its reason.
 
-- Whole-design synthesis (`make synth` of `azd_d2d_top`) did not finish: it
-  was still in technology mapping after two and a half hours on a shared
-  machine and was stopped. There are no cell counts per unit or worst paths
-  of the whole design, `azd_c2c_top` has not been synthesized, and no path
-  of the whole design has been pipelined from such a run.
-- Around a retrain (requested, forced by eight failed attempts, after a lane
-  of the 8-lane map fails, or when the link fails), a transmitter sends burst
-  or idle words whose CRC24 does not match the accumulation of
-  doc/link_format.rst. The far receiver takes them as CRC24 errors and
-  replays, and no test delivered a wrong byte, but the transmit monitors
-  flag them. `top_second_lane_fail`, `top_widen_after_repair`,
-  `top_eight_failures`, `top_retrain_skew32`, `top_link_fail_axi` (seeds 1
-  and 2) and all eight `top_fault_mix` seeds fail for this reason alone.
-- One channel of 64-byte packets alone delivers 0.41 packets per cycle
-  against 0.85 (`top_single_channel_64`), while the transmit path alone takes
-  one per cycle in the `tx_sched` bench (tx_single64). The limit lies
-  elsewhere in the top-level path and has not been found.
-- A doorbell waits behind the rest of the burst being sent and up to 48 words
-  that the packer already holds, BurstMax/8 + 48 words in all (68 measured),
-  against the one BurstMax of the requirement.
+- Whole-design synthesis of `azd_d2d_top` has not completed, so the D2D
+  build has no cell counts per unit, no worst paths and no pipelining from
+  such a run. The C2C top completed and meets timing. The slang front end
+  gives every instance a module of its own and the flow runs the coarse
+  passes twice, which makes the D2D run take hours on this flow.
 - The completer requires read data interleaving depth 1 from the memory on
   `m_axi`, because a read response leaves on the link as one packet.
-- After a peer reset, response packets of the old epoch already complete in
-  the completer's channel 65 queue (at most 128 words) reach the reset side
-  outside its reservation. Its requester drops them by their tag.
-- A link failure keeps the epochs, so a request that was already in the
-  transmit path when the link failed can still execute at the far completer
-  when the link returns, after the requester answered it with SLVERR.
-- The completer's drop of requests meant for an earlier epoch has no unit
-  bench case of its own; only the top-level peer-reset tests reach it.
-- The checkers of the scheduler, packer, transmit queue, retry, stamp,
-  parser and commit units are bound in their unit benches only, not in the
-  top-level bench.
-- In C2C every receive error closes every open packet on every channel, so
-  under interleaved long packets one error flags about as many packets as
-  there are channels with a packet open (about 1,300 flagged packets for 27
-  errors in `top_c2c_errors`).
-- The parse bench's `parse_c2c_peer` fails: a C2C packet cut by a link drop
-  is delivered flagged with 798 of its 1054 bytes where the bench expects it
-  whole. It appeared when the sequence fold and the C2C commit rules were
-  joined and has not been analysed.
-- The C2C flow-control loop as built is 412 cycles against its budget of
-  380, because the handshake of the pool states into `fc_clk` adds up to 12
-  periods. POOL_THRESH.XOFF follows the loop as built (298). The pool peak
-  of `top_c2c_sink_stall` is bounded by its sources, so that run does not
-  measure the loop.
-- The C2C constraints put the three clocks in asynchronous groups without a
-  maximum-delay constraint on the handshake data buses.
+  `top_axi_read_interleave` (seeds 1 and 2, interleaving depth 4 and 8)
+  fails on the completer checker's assertion at the first interleaved beat.
+- A link failure keeps the epochs. A request that was in the channel 64
+  transmit queue or the replay buffer when the link failed is answered with
+  SLVERR and can still execute at the far side after the link returns, ahead
+  of every request accepted after the failure (doc/interface.rst). A side
+  whose far side alone stays in FAIL gives no SLVERR, so its outstanding
+  transactions wait until the link returns.
+- The packer is 68,431 cells since the doorbell merge at its output, above
+  the 60,000 set for its rebuilt datapath.
+- The per-instance coverage build of the top-level benches takes about an
+  hour to compile, so `make coverage` is not in CI. A partial run (every
+  unit bench and `top_c2c_smoke`) measured 96.9% of lines and 98.1% of
+  branches, and 7 of the 17 cover points of the test plan were hit; the D2D
+  top-level bench has not been run with coverage. Verilator counts a cover
+  property in a generate loop as one point, so the points per beat position,
+  lane, counter and interrupt source are not separate yet.
+- The replay proofs of `make formal` are bounded (24 to 40 cycles), with
+  the stamp, parser and commit stage replaced by stand-ins, no peer reset and
+  no repeated rows. A retrain or freeze is checked only when it comes early
+  in the trace. The row pool and list ownership rules are not proved.
+- `make mutants` in CI does not repeat the equivalence proofs of M02, M04,
+  M11, M13 and M21 (`MUTANT_PROOFS=1` does). Repeated, the M04 proof ran
+  for more than 55 minutes without finishing. M25 is waived with its reason
+  in `dv/mutants.tsv`: it changes a reset value that no reachable input
+  sequence observes in simulation, and its equivalence is proved only to a
+  depth of 4 cycles.
 - `top_fc_loop` measures the XOFF of channel 0 only. The last channel of a
   slice can see its state up to one calendar round later, so the 176 cycles
   used for the thresholds have about two cycles of measured margin. The
   acknowledge round trip at full skew is 158 beats against the
   unacknowledged limit of 160.
+- The C2C loop meets its 380-cycle budget only as a sum of separately
+  measured worst cases (out-of-band part 296 cycles in the oob_fc bench);
+  `top_c2c_fc_loop` measured at most 373 cycles.
+- In C2C every receive error closes every open packet on every channel, so
+  under interleaved long packets one error flags about as many packets as
+  there are channels with a packet open (about 1,300 flagged packets for 27
+  errors in `top_c2c_errors`).
 - More than one reverse-direction error inside one flow-control loop can
   delay the calendar beyond the headroom, and the commit guard covers that
   case with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
-- The coverage and formal targets are not in CI, and the SymbiYosys proof
-  that replay neither loses nor duplicates data is not written. The retry
-  protocol is model-checked by `make model` outside CI.
-- Mutant M25 (scheduler) survives every test of its bench and has neither a
-  killing test nor a proof. No mutant rows have been drawn yet for the
-  tunnel, doorbell and out-of-band units.
 - Counter saturation at all ones cannot be reached from the ports in a
   top-level simulation, and the count of an event in the cycle of a clearing
   write is not checked at the top level.
