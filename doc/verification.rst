@@ -375,7 +375,8 @@ APB reads of each side. Their counts are read from the merged data, because
 ``get_coverage()`` returns 0 in Verilator. A counter counts when an APB read
 returns it nonzero, and an interrupt source fires when a read of INT_STATUS
 returns its bit set. The run fails when line or branch coverage in total is
-below 90% or a cover point is never hit.
+below 90% or a cover point is never hit. The target runs outside CI, because
+the instrumented top-level benches take about an hour to compile.
 
 Some points have no cover property yet, because they are seen only inside
 the design: a stale REPLAY_START, every calendar chunk lost once, the share
