@@ -162,18 +162,12 @@ module azd_oob_fc_rx (
   wire ofr_new = ofr_done_good || ofr_done_fail;
   wire ofr_hs_take = ofr_pend && ofr_hs_ready && !ofr_new;
 
-  // A good round that finds nothing waiting and the handshake free goes straight in, a period
-  // earlier. Failures always wait here, so that failures close together still count once.
-  wire ofr_hs_direct = ofr_done_good && !ofr_pend && ofr_hs_ready;
-
   always @(posedge fc_rx_clk or negedge ofr_rx_rst_n) begin
     if (!ofr_rx_rst_n) begin
       ofr_pend <= 1'b0;
       ofr_pend_f0 <= 1'b0;
       ofr_pend_g <= 1'b0;
       ofr_pend_f1 <= 1'b0;
-    end else if (ofr_hs_direct) begin
-      ofr_pend <= 1'b0;
     end else if (ofr_done_good) begin
       ofr_pend <= 1'b1;
       ofr_pend_f0 <= ofr_pend_f0 || ofr_pend_f1;
@@ -197,15 +191,14 @@ module azd_oob_fc_rx (
 
   wire ofr_hs_valid;
   wire [RES_W-1:0] ofr_hs_data;
-  wire [RES_W-1:0] ofr_hs_src = ofr_hs_direct ? {1'b0, 1'b1, 1'b0, ofr_done_cal} :
-      {ofr_pend_f0, ofr_pend_g, ofr_pend_f1, ofr_pend_cal};
+  wire [RES_W-1:0] ofr_hs_src = {ofr_pend_f0, ofr_pend_g, ofr_pend_f1, ofr_pend_cal};
 
   azd_sync_handshake #(
       .WIDTH(RES_W)
   ) u_result_hs (
       .src_clk  (fc_rx_clk),
       .src_rst_n(ofr_rx_rst_n),
-      .src_valid(ofr_hs_take || ofr_hs_direct),
+      .src_valid(ofr_hs_take),
       .src_ready(ofr_hs_ready),
       .src_data (ofr_hs_src),
       .dst_clk  (clk),
