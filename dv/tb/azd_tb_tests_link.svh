@@ -6,7 +6,7 @@ localparam int LoopCalendarLag = 8;
 localparam int LoopCalendarLoss = 12;
 
 // C2C: 190 beats in the out-of-band loop as built plus 8 held past the gate
-localparam int C2cHeadroomRows = 198;
+localparam int C2cHeadroomRows = 200;
 
 function automatic int headroom_rows(int unack);
   int window;
