@@ -180,9 +180,10 @@ reach the transmitter through their synchronizers, up to one round of
 waiting for the next round start, the round itself, and the check and
 crossing on the far side. At one beat per two cycles the loop brings 192
 beats, and with ``H`` the headroom is 200 rows, so POOL_THRESH.XOFF is 312.
-The loop is 4 cycles over its budget, because a good round waits for the
-result handshake like a failed one, so that a failure right after a good
-round is never held behind it.
+The loop is 4 cycles over its budget. A good round waits one ``fc_clk``
+period in the same queue as a failed round before it enters the result
+handshake. A shorter path that let it enter at once delayed a following
+failure past the XOFF bound of the top-level out-of-band fault tests.
 
 The ``top_c2c_fc_loop`` test measures the loop at the top level. Slice 0 of
 side b fills with its sinks stalled while side a sends 1518-byte packets to

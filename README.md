@@ -153,7 +153,8 @@ through the OpenROAD flow with every net routed, no route DRC violation,
 setup +853 ps and hold +23 ps at the slow corner and setup +1716 ps and hold
 +24 ps at the fast corner. No other unit has been through place and route.
 
-`make synth SYN_TOP=azd_c2c_top` completed in 79 minutes of wall time
+`make synth SYN_TOP=azd_c2c_top` completed, on the design before the last
+change of the out-of-band receiver's result queue, in 79 minutes of wall time
 (49 minutes of CPU, 3.3 GB peak) on a machine at a load average of 15 to
 36 on 8 cores. Mapping took 31 minutes of it. The D2D top was stopped after
 58 minutes (4.3 GB) in the optimization before mapping, with the ABC speed
@@ -236,9 +237,10 @@ a weakness, with its reason.
   used for the thresholds have about two cycles of measured margin. The
   acknowledge round trip at full skew is 158 beats against the
   unacknowledged limit of 160.
-- The C2C loop meets its 380-cycle budget only as a sum of separately
-  measured worst cases (out-of-band part 296 cycles in the oob_fc bench);
-  `top_c2c_fc_loop` measured at most 373 cycles.
+- The C2C flow-control loop is 384 cycles against its budget of 380, as a
+  sum of separately measured worst cases (out-of-band part 300 cycles in the
+  oob_fc bench); POOL_THRESH.XOFF follows it (312). `top_c2c_fc_loop`
+  measured at most 372 cycles at the top level.
 - In C2C every receive error closes every open packet on every channel, so
   under interleaved long packets one error flags about as many packets as
   there are channels with a packet open (about 1,300 flagged packets for 27
