@@ -87,6 +87,15 @@ module azd_phy_model
   bit [31:0] rt_crc32[LANES];
   bit rt_dirty[LANES];
 
+  // edited unknown forms on their way through the delay line, and those that have left it
+  typedef struct {
+    int lane;
+    int bits_left;
+    bit impaired;
+  } flight_t;
+  flight_t flights[$];
+  flight_t arrivals[$];
+
   initial begin
     for (int l = 0; l < LANES; l++) begin
       delay_buf[l] = '0;
@@ -150,6 +159,11 @@ module azd_phy_model
 
   // positive removes bits from the stream, negative inserts random bits
   function automatic void slip_bits(int lane, int bits);
+    foreach (flights[i])
+    if (flights[i].lane == lane) begin
+      if (bits > flights[i].bits_left - 67) flights[i].impaired = 1;
+      flights[i].bits_left -= bits;
+    end
     if (bits > 0) begin
       if (delay_count[lane] - bits < 64)
         $fatal(1, "TEST FAILED: %s lane %0d slip past the delay line", NAME, lane);
@@ -166,6 +180,7 @@ module azd_phy_model
 
   // the next bits to leave the lane are sent twice
   function automatic void repeat_bits(int lane, int bits);
+    foreach (flights[i]) if (flights[i].lane == lane) flights[i].bits_left += bits;
     for (int i = 0; i < bits; i++)
       delay_buf[lane][delay_count[lane]+bits-1-i] = delay_buf[lane][delay_count[lane]-1-i];
     delay_count[lane] += bits;
@@ -285,6 +300,29 @@ module azd_phy_model
   function automatic void push_delay(int lane, bit [66:0] block, int bits);
     delay_buf[lane] = (delay_buf[lane] << bits) | BufW'(block);
     delay_count[lane] += bits;
+  endfunction
+
+  // the edited block is the newest in the delay line
+  function automatic void launch(int lane);
+    flight_t flight;
+    flight.lane = lane;
+    flight.bits_left = delay_count[lane];
+    flight.impaired = 0;
+    flights.push_back(flight);
+  endfunction
+
+  // a block is impaired when any of its bits leaves on a stuck or unlocked lane
+  function automatic void land(int lane, bit impaired);
+    for (int i = 0; i < flights.size(); i++) begin
+      if (flights[i].lane != lane) continue;
+      if (flights[i].bits_left <= 64 + 66 && impaired) flights[i].impaired = 1;
+      flights[i].bits_left -= 64;
+      if (flights[i].bits_left <= 0) begin
+        arrivals.push_back(flights[i]);
+        flights.delete(i);
+        i--;
+      end
+    end
   endfunction
 
   function automatic bit is_framing_raw(bit [63:0] payload);
@@ -493,6 +531,7 @@ module azd_phy_model
         changed[AZD_CW_EOPF_HI:AZD_CW_EOPF_LO] = 4'b0010 | 4'(edit.value % 6);
         changed[23:0] ^= crc24_word(24'd0, {changed[63:24] ^ plain[63:24], 24'd0});
         emit_block(lane, block, changed, scrambled);
+        launch(lane);
       end
       EditInversion: begin
         block[66] ^= 1'b1;
@@ -562,6 +601,7 @@ module azd_phy_model
         );
       word = delay_buf[l][delay_count[l]-1-:64];
       delay_count[l] -= 64;
+      land(l, stuck[l] != StuckNone || lock_drop[l] > 0 || lock_down[l]);
       rx_data[l*64+:64] <= impair(l, word);
       rx_lock[l] <= lock_drop[l] == 0 && !lock_down[l];
       if (lock_drop[l] > 0) lock_drop[l]--;

@@ -1020,6 +1020,51 @@ function automatic string mix_name(int kind);
   endcase
 endfunction
 
+// diagnostic fields a side sends, from the lowest lane of its transmit monitor that has them
+function automatic bit [AZD_DIAG_FIELDS_W-1:0] sent_fields(int side);
+  for (int l = 0; l < Lanes; l++)
+  if (side == 0 ? mon_ab.diag_fields_valid[l] : mon_ba.diag_fields_valid[l])
+    return side == 0 ? mon_ab.diag_fields[l] : mon_ba.diag_fields[l];
+  return '0;
+endfunction
+
+// the receiver of a direction parses a lane while it is up, the far side echoes its map request
+// and the lane is in the map that its health field names
+function automatic bit lane_parsed(int direction, int lane);
+  bit [AZD_DIAG_FIELDS_W-1:0] rx_fields;
+  bit [AZD_DIAG_FIELDS_W-1:0] tx_fields;
+  rx_fields = sent_fields(1 - direction);
+  tx_fields = sent_fields(direction);
+  return rx_fields[AZD_DIAG_STATE_HI-AZD_DIAG_PEER_EPOCH_LO:AZD_DIAG_STATE_LO-AZD_DIAG_PEER_EPOCH_LO] == AZD_LSTATE_UP &&
+      rx_fields[AZD_DIAG_MAP_REQ-AZD_DIAG_PEER_EPOCH_LO] == tx_fields[AZD_DIAG_MAP_ECHO-AZD_DIAG_PEER_EPOCH_LO] &&
+      rx_fields[AZD_DIAG_HEALTH_LO-AZD_DIAG_PEER_EPOCH_LO+lane];
+endfunction
+
+// an unknown form that left the PHY intact counts when its lane was parsed over two metaframes
+int unknown_parsed[2];
+int unknown_lost[2];
+task automatic watch_unknown(int direction);
+  forever begin
+    int lane;
+    bit impaired;
+    @(posedge clk);
+    if (direction == 0 ? phy_ab.arrivals.size() == 0 : phy_ba.arrivals.size() == 0) continue;
+    lane = direction == 0 ? phy_ab.arrivals[0].lane : phy_ba.arrivals[0].lane;
+    impaired = direction == 0 ? phy_ab.arrivals[0].impaired : phy_ba.arrivals[0].impaired;
+    if (direction == 0) void'(phy_ab.arrivals.pop_front());
+    else void'(phy_ba.arrivals.pop_front());
+    fork
+      automatic int at_lane = lane;
+      automatic bit parsed_at_arrival = !impaired && lane_parsed(direction, lane);
+      begin
+        repeat (2 * metaframe_cycles()) @(posedge clk);
+        if (parsed_at_arrival && lane_parsed(direction, at_lane)) unknown_parsed[direction]++;
+        else unknown_lost[direction]++;
+      end
+    join_none
+  end
+endtask
+
 task automatic test_fault_mix();
   int counts[MixKinds];
   int kind;
@@ -1036,6 +1081,12 @@ task automatic test_fault_mix();
   set_sinks(1, 700 + $urandom_range(300), $urandom_range(3), 50);
   fault_bring_up(1);
   foreach (counts[k]) counts[k] = 0;
+  unknown_parsed = '{0, 0};
+  unknown_lost = '{0, 0};
+  fork
+    watch_unknown(0);
+    watch_unknown(1);
+  join_none
   for (int d = 0; d < 2; d++) for (int l = 0; l < Lanes; l++) stuck[d][l] = 0;
   start = cycle;
   while (cycle - start < 60 * metaframe_cycles()) begin
@@ -1122,8 +1173,15 @@ task automatic test_fault_mix();
   if (phy_ba.edits_applied[phy_ba.EditFraming] > 0) expect_some(0, AZD_CNT_FRAMING, "fault mix");
   if (phy_ab.edits_applied[phy_ab.EditCrc32] > 0) expect_some(1, AZD_CNT_CRC32, "fault mix");
   if (phy_ba.edits_applied[phy_ba.EditCrc32] > 0) expect_some(0, AZD_CNT_CRC32, "fault mix");
-  if (phy_ab.edits_applied[phy_ab.EditUnknown] > 0) expect_some(1, AZD_CNT_UNKNOWN, "fault mix");
-  if (phy_ba.edits_applied[phy_ba.EditUnknown] > 0) expect_some(0, AZD_CNT_UNKNOWN, "fault mix");
+
+  // an unknown form on a stuck or unlocked lane, or outside the receive map, is never parsed
+  $display("fault mix: unknown forms parsed a to b %0d, lost %0d, b to a %0d, lost %0d",
+           unknown_parsed[0], unknown_lost[0], unknown_parsed[1], unknown_lost[1]);
+  if (unknown_parsed[0] + unknown_lost[0] != phy_ab.edits_applied[phy_ab.EditUnknown] ||
+      unknown_parsed[1] + unknown_lost[1] != phy_ba.edits_applied[phy_ba.EditUnknown])
+    tb_error("fault mix: an applied unknown-form edit never left the PHY model");
+  if (unknown_parsed[0] > 0) expect_some(1, AZD_CNT_UNKNOWN, "fault mix");
+  if (unknown_parsed[1] > 0) expect_some(0, AZD_CNT_UNKNOWN, "fault mix");
   if (counts[0] + counts[1] + counts[2] + counts[3] + counts[8] > 0) begin
     bit [31:0] replays[2];
     counter_read(0, AZD_CNT_REPLAY, replays[0]);
