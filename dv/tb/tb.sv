@@ -195,19 +195,32 @@ module tb
       .ctrl(row_ba_ctrl)
   );
 
-  // each transmit monitor follows the map from the far receiver's reported health
-  function automatic bit [15:0] reported_health(int side);
+  // diagnostic fields of the far receiver, from its lowest transmit lane that has them
+  function automatic bit [AZD_DIAG_FIELDS_W-1:0] reported_fields(int side, output bit valid);
+    valid = 1;
     for (int l = 0; l < Lanes; l++)
     if (side == 0 ? mon_ab.locked[l] && mon_ab.diag_fields_valid[l] : mon_ba.locked[l] && mon_ba.diag_fields_valid[l])
-      return side == 0 ? mon_ab.diag_fields[l][25:10] : mon_ba.diag_fields[l][25:10];
-    return '1;
+      return side == 0 ? mon_ab.diag_fields[l] : mon_ba.diag_fields[l];
+    valid = 0;
+    return '0;
   endfunction
 
+  // each transmit monitor builds its 8-lane map from the health of the far receiver's latest map
+  // request; the far side can drop the request before the map is sent, and the vector it sends
+  // then is its plain lane health, which the transmitter never adopts
+  bit [15:0] request_health[2] = '{16'hFFFF, 16'hFFFF};
   bit health_override = 0;
   bit [15:0] health_value;
   always @(posedge clk) begin
-    mon_ab.peer_health = health_override ? health_value : reported_health(1);
-    mon_ba.peer_health = reported_health(0);
+    for (int side = 0; side < 2; side++) begin
+      bit valid;
+      bit [AZD_DIAG_FIELDS_W-1:0] fields;
+      fields = reported_fields(side, valid);
+      if (valid && fields[AZD_DIAG_MAP_REQ-AZD_DIAG_PEER_EPOCH_LO])
+        request_health[side] = fields[AZD_DIAG_HEALTH_HI-AZD_DIAG_PEER_EPOCH_LO:AZD_DIAG_HEALTH_LO-AZD_DIAG_PEER_EPOCH_LO];
+    end
+    mon_ab.peer_health = health_override ? health_value : request_health[1];
+    mon_ba.peer_health = request_health[0];
   end
 
   // receive-side view of lanes a to b, after the impairments
