@@ -340,6 +340,12 @@ descrambled word and send the result scrambled with the keystream of the slot
 it lands in, and it recomputes the diagnostic CRC32 of an edited metaframe
 when the edit is not meant to be a bit error. The self-test
 ``selftest_phy_edits`` checks each edit against the receive lane monitor.
+Edits are applied ahead of the stuck-lane and loss-of-lock impairments, so
+the model follows each edited unknown form to the receiver's pins. In
+``top_fault_mix`` UNKNOWN must count when an unknown form arrived intact on a
+lane of the receive map while the receiver was up, judged from the receiver's
+own diagnostic fields at arrival and two metaframes later. A lane outside the
+map is ignored by the receiver, as :doc:`link_format` requires.
 
 Cover points
 ------------
