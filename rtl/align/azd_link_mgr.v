@@ -57,6 +57,7 @@ module azd_link_mgr (
   localparam integer ALIGN_MF = 4;
   localparam integer DEGRADE_MF = 8;
   localparam integer TX_HOLD_MF = 2;
+  localparam integer DROP_MF = 6;
   localparam integer MF_CNT_W = 5;
   localparam integer GRACE_CYCLES = 128;
   localparam integer GRACE_W = 8;
@@ -311,6 +312,7 @@ module azd_link_mgr (
   reg [MF_CNT_W-1:0] lm_mf_cnt;
   reg [GRACE_W-1:0] lm_cycles;
   reg [1:0] lm_order_wait;
+  reg [MF_CNT_W-1:0] lm_drop_hold;
 
   wire lm_active_bad = ((lm_rx_lanes & ~lm_rx_health) != {LANES{1'b0}});
   wire lm_req_bad = ((lm_req_lanes & ~lm_rx_health) != {LANES{1'b0}});
@@ -347,7 +349,7 @@ module azd_link_mgr (
       end else if (lm_all_healthy) begin
         lm_lock_go16 = lm_caught_up;
       end else if (lm_settled) begin
-        if (DEGRADE_EN && lm_low8_ok) lm_lock_req8 = lm_caught_up;
+        if (DEGRADE_EN && lm_low8_ok) lm_lock_req8 = lm_caught_up && (lm_drop_hold == {MF_CNT_W{1'b0}});
         else lm_lock_fail = 1'b1;
       end
     end
@@ -412,6 +414,7 @@ module azd_link_mgr (
       lm_mf_cnt <= {MF_CNT_W{1'b0}};
       lm_cycles <= {GRACE_W{1'b0}};
       lm_order_wait <= 2'd0;
+      lm_drop_hold <= {MF_CNT_W{1'b0}};
       lm_rx_map8 <= !DEGRADE_EN;
       lm_rx_lanes <= lm_all_lanes;
       lm_dsk_en <= 1'b0;
@@ -432,6 +435,12 @@ module azd_link_mgr (
       if (lm_state == ST_OFF) lm_widen <= 1'b1;
       else if (reg_retrain) lm_widen <= 1'b1;
       else if (lm_lock_req8 || lm_lock_go8 || lm_lock_go16) lm_widen <= 1'b0;
+
+      // a dropped request is held for DROP_MF metaframes before a new one, because the far
+      // transmitter can still adopt the old one, and only its echo after that shows it has seen the drop
+      if (lm_state_nxt == ST_OFF) lm_drop_hold <= {MF_CNT_W{1'b0}};
+      else if (lm_lock_drop_req) lm_drop_hold <= DROP_MF[MF_CNT_W-1:0];
+      else if (lm_mf_tick && (lm_drop_hold != {MF_CNT_W{1'b0}})) lm_drop_hold <= lm_drop_hold - 1'b1;
 
       // map request
       if (lm_state_nxt == ST_OFF || lm_lock_drop_req) begin
