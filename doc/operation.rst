@@ -121,6 +121,12 @@ timeouts, so a degrade is never overtaken by a retrain. A receiver that
 misses the diagnostic word with MAP_ECHO 1 switches at the boundary after the
 next good one, and the metaframe between is lost and replayed.
 
+A receiver drops a pending request when a lane of the requested map fails
+too. It then sends MAP_REQ 0 and makes no new 8-lane request for six
+metaframes, so that T sees the drop before a request with another HEALTH
+vector. Without the wait, T could adopt the old map after the new HEALTH was
+already on the wire, and the two sides would use different lanes.
+
 A stuck lane is detected within 64 blocks by its block lock, the report and
 the adoption take at most two metaframes, and the switch happens at the
 third boundary at most. With one replay round trip traffic resumes well
