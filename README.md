@@ -110,7 +110,8 @@ payload delivered at egress, the lower of the two directions.
 | rows gained by a slice after its XOFF commit, 32 blocks of skew both ways | 169 rows in 182 cycles | headroom 200 rows | `make test` (top_fc_loop) |
 | C2C, uniform 64 to 1518-byte packets | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
 | C2C, 64-byte packets | 88.9% | 85% | `make test` (top_c2c_rate_64) |
-| C2C, out-of-band part of the flow-control loop, worst of 80 changes | 327 cycles | none | `make test` (oob_fc bench, oob_loop_b) |
+| C2C, out-of-band part of the flow-control loop, worst of 80 changes | 300 cycles | none | `make test` (oob_fc bench, oob_loop_b) |
+| C2C, rows gained by a slice after its XOFF, four episodes | 167 rows in 356 cycles | headroom 200 rows | `make test` (top_c2c_fc_loop) |
 
 The C2C runs drive the two `fc_clk` inputs 470 and 421 ppm above 90 MHz with
 300 ppm of drift (seed 1). The tunnel rates use a far memory that is always
