@@ -254,3 +254,6 @@ a weakness, with its reason.
 - Counter saturation at all ones cannot be reached from the ports in a
   top-level simulation, and the count of an event in the cycle of a clearing
   write is not checked at the top level.
+- `make ci` took 37 minutes in a fresh clone on an 8-core machine, above
+  its aim of 30, mostly for the two top-level bench compiles and the mutant
+  runs.
