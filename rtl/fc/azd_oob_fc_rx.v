@@ -191,7 +191,6 @@ module azd_oob_fc_rx (
 
   wire ofr_hs_valid;
   wire [RES_W-1:0] ofr_hs_data;
-  wire [RES_W-1:0] ofr_hs_src = {ofr_pend_f0, ofr_pend_g, ofr_pend_f1, ofr_pend_cal};
 
   azd_sync_handshake #(
       .WIDTH(RES_W)
@@ -200,7 +199,7 @@ module azd_oob_fc_rx (
       .src_rst_n(ofr_rx_rst_n),
       .src_valid(ofr_hs_take),
       .src_ready(ofr_hs_ready),
-      .src_data (ofr_hs_src),
+      .src_data ({ofr_pend_f0, ofr_pend_g, ofr_pend_f1, ofr_pend_cal}),
       .dst_clk  (clk),
       .dst_rst_n(rst_n),
       .dst_valid(ofr_hs_valid),
