@@ -76,10 +76,10 @@ $(BUILD)/formal/%.result:
 	  printf "formal %-22s %-16s %-16s %-8s %4d s\n" $${name%%_*}/$${name#*_} $$engine "$$bound" $$result \
 	    $$(($$(date +%s) - start)) > $@
 
-# one-line faults of dv/mutants.tsv, each applied to a copy and run against its test
-# MUTANT_PROOFS=1 repeats the equivalence proofs of the survivors, which takes over an hour
+# one-line faults of dv/mutants.tsv, each applied to a copy and run against its test; a
+# survivor's equivalence proof is run again
 mutants:
-	@python3 scripts/mutants.py run --jobs $(JOBS) $(if $(MUTANT_PROOFS),--proofs)
+	@python3 scripts/mutants.py run --jobs $(JOBS)
 
 # line and branch coverage of rtl/ over every test list, and the cover points of the test plan
 COVERAGE_TARGET ?= 90

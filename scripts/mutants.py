@@ -14,10 +14,10 @@ scripts/run_tests.py. When the old text is not at the row's line, the unique lin
 the file holding it is used and the run says so; a text that is gone or not unique
 fails the row. A mutant is killed when the test fails or its cycle watchdog fires;
 a build error or a wall-clock time-out is not a kill. A survivor passes only when its
-last column says "equivalent" and names its proof under dv/formal/mutants (run again
-with --proofs, where it must pass), or carries one of at most two waivers with a reason. A
-survivor marked "open" is reported as a listed known issue until it gets a test or a
-proof.
+last column says "equivalent" and names its proof under dv/formal/mutants, which is run
+again and must pass within the time limit, or carries one of at most two waivers with a
+reason. A survivor marked "open" is reported as a listed known issue until it gets a test
+or a proof.
 """
 
 import argparse
@@ -178,7 +178,7 @@ def build_and_run(work, obj, bench, tests, timeout):
     return results
 
 
-def run_row(row, timeout, proofs):
+def run_row(row, timeout):
     """Return the row's outcome (killed, survived, proved, or why it did not run) and a note."""
     ident, file, line, _, _, old, new, bench, test, waiver = row
     work = ROOT / "build" / "mutants" / ident
@@ -196,8 +196,6 @@ def run_row(row, timeout, proofs):
     proof = re.search(r"dv/formal/mutants/\S+\.sby", waiver)
     if not (waiver.startswith("equivalent") and proof):
         return "survived", note
-    if not proofs:
-        return "survived, proof not repeated", note
     # a claimed equivalence holds only while its proof passes on the current files
     proc = subprocess.Popen(["sby", "-f", "--prefix", str(work / "proof"), proof.group(0)], cwd=ROOT,
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -221,7 +219,7 @@ def run(opts):
         print("no mutants in the table")
         print("0 passed, 1 failed")
         return 1
-    counts = {"ok": 0, "unrepeated": 0, "waived": 0, "known": 0, "bad": 0}
+    counts = {"ok": 0, "waived": 0, "known": 0, "bad": 0}
     with cf.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
         # a test that fails on the unchanged design would count every fault as killed
         wanted = {}
@@ -235,12 +233,10 @@ def run(opts):
             if row not in todo:
                 counts["bad"] += 1
                 print(f"{row[0]} not run, {row[8]} on the unchanged design: {base[row[7]][row[8]]}")
-        for row, (status, note) in zip(todo, pool.map(lambda r: run_row(r, opts.timeout, opts.proofs), todo)):
+        for row, (status, note) in zip(todo, pool.map(lambda r: run_row(r, opts.timeout), todo)):
             ident, waiver = row[0], row[9]
             if status in ("killed", "proved"):
                 kind = "ok"
-            elif status == "survived, proof not repeated":
-                kind = "unrepeated"
             elif status == "survived" and waiver.startswith("open"):
                 kind = "known"
             elif status == "survived" and waiver and not waiver.startswith("equivalent"):
@@ -252,8 +248,7 @@ def run(opts):
     if counts["waived"] > 2:
         print(f"{counts['waived']} waivers, at most two are allowed")
         counts["bad"] += 1
-    print(f"mutants: {counts['ok']} killed or proved equivalent, "
-          f"{counts['unrepeated']} equivalent by a committed proof not repeated in this run, {counts['waived']} waived, "
+    print(f"mutants: {counts['ok']} killed or proved equivalent, {counts['waived']} waived, "
           f"{counts['known']} open and listed, {counts['bad']} not killed")
     return 1 if counts["bad"] else 0
 
@@ -267,7 +262,6 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("--jobs", type=int, default=4)
     r.add_argument("--timeout", type=int, default=600, help="seconds for each test and each proof")
-    r.add_argument("--proofs", action="store_true", help="repeat the equivalence proofs of survivors")
     r.add_argument("only", nargs="*")
     opts = parser.parse_args()
     return draw(opts) if opts.command == "draw" else run(opts)

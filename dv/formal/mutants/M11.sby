@@ -1,13 +1,18 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 ! python3 mutate.py M11 .
 read_slang -I rtl/include rtl/align/azd_lane_order.v rtl/align/azd_link_mgr.v azd_link_mgr_mut.v dv/formal/mutants/azd_link_mgr_miter.sv --top azd_link_mgr_miter
 prep -top azd_link_mgr_miter
+# a port of the unit that the miter leaves open would be free in each copy
+check -assert
+# unreset registers power up equal (zero) in both copies
+setundef -zero -init
 
 [files]
 dv/formal/mutants/mutate.py

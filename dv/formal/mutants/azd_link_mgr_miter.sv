@@ -106,4 +106,74 @@ module azd_link_mgr_miter (
     assert (lm_events[0] == lm_events[1]);
   end
 
+  // inductive strengthening: the copies differ at most in the peer-fresh flag while the
+  // manager is off, and the entry into lock clears it in both
+  always_comb begin
+    assert (u_orig.lm_cap == u_mut.lm_cap);
+    assert (u_orig.lm_cap_fields == u_mut.lm_cap_fields);
+    assert (u_orig.lm_cycles == u_mut.lm_cycles);
+    assert (u_orig.lm_diag_fields == u_mut.lm_diag_fields);
+    assert (u_orig.lm_down_cnt == u_mut.lm_down_cnt);
+    assert (u_orig.lm_drop_hold == u_mut.lm_drop_hold);
+    assert (u_orig.lm_dsk_en == u_mut.lm_dsk_en);
+    assert (u_orig.lm_echo == u_mut.lm_echo);
+    assert (u_orig.lm_epoch == u_mut.lm_epoch);
+    assert (u_orig.lm_epoch_ok == u_mut.lm_epoch_ok);
+    assert (u_orig.lm_ev_align_loss == u_mut.lm_ev_align_loss);
+    assert (u_orig.lm_ev_degrade == u_mut.lm_ev_degrade);
+    assert (u_orig.lm_ev_link_down == u_mut.lm_ev_link_down);
+    assert (u_orig.lm_ev_link_fail == u_mut.lm_ev_link_fail);
+    assert (u_orig.lm_ev_link_up == u_mut.lm_ev_link_up);
+    assert (u_orig.lm_ev_retrain == u_mut.lm_ev_retrain);
+    assert (u_orig.lm_link_state == u_mut.lm_link_state);
+    assert (u_orig.lm_link_up == u_mut.lm_link_up);
+    assert (u_orig.lm_mf_cnt == u_mut.lm_mf_cnt);
+    assert (u_orig.lm_order_wait == u_mut.lm_order_wait);
+    assert (u_orig.lm_peer_echo == u_mut.lm_peer_echo);
+    assert (u_orig.lm_peer_echo_epoch == u_mut.lm_peer_echo_epoch);
+    assert (u_orig.lm_peer_health == u_mut.lm_peer_health);
+    assert (u_orig.lm_peer_req == u_mut.lm_peer_req);
+    assert (u_orig.lm_peer_reset == u_mut.lm_peer_reset);
+    assert (u_orig.lm_peer_reset_pend == u_mut.lm_peer_reset_pend);
+    assert (u_orig.lm_peer_state == u_mut.lm_peer_state);
+    assert (u_orig.lm_peer_v == u_mut.lm_peer_v);
+    assert (u_orig.lm_relock == u_mut.lm_relock);
+    assert (u_orig.lm_req == u_mut.lm_req);
+    assert (u_orig.lm_req_lanes == u_mut.lm_req_lanes);
+    assert (u_orig.lm_retry_freeze == u_mut.lm_retry_freeze);
+    assert (u_orig.lm_rx_health == u_mut.lm_rx_health);
+    assert (u_orig.lm_rx_lanes == u_mut.lm_rx_lanes);
+    assert (u_orig.lm_rx_map8 == u_mut.lm_rx_map8);
+    assert (u_orig.lm_seen_epoch == u_mut.lm_seen_epoch);
+    assert (u_orig.lm_seen_ok == u_mut.lm_seen_ok);
+    assert (u_orig.lm_state == u_mut.lm_state);
+    assert (u_orig.lm_tx_hold == u_mut.lm_tx_hold);
+    assert (u_orig.lm_tx_lanes == u_mut.lm_tx_lanes);
+    assert (u_orig.lm_tx_map8 == u_mut.lm_tx_map8);
+    assert (u_orig.lm_widen == u_mut.lm_widen);
+    assert (u_orig.u_own_order.ord_active_q == u_mut.u_own_order.ord_active_q);
+    assert (u_orig.u_own_order.ord_lanes_s1 == u_mut.u_own_order.ord_lanes_s1);
+    assert (u_orig.u_own_order.ord_lidx_q == u_mut.u_own_order.ord_lidx_q);
+    assert (u_orig.u_own_order.ord_map8_q == u_mut.u_own_order.ord_map8_q);
+    assert (u_orig.u_own_order.ord_map8_s1 == u_mut.u_own_order.ord_map8_s1);
+    assert (u_orig.u_own_order.ord_prefix_s1 == u_mut.u_own_order.ord_prefix_s1);
+    assert (u_orig.u_own_order.ord_psel_q == u_mut.u_own_order.ord_psel_q);
+    assert (u_orig.u_own_order.ord_tag_q == u_mut.u_own_order.ord_tag_q);
+    assert (u_orig.u_own_order.ord_tag_s1 == u_mut.u_own_order.ord_tag_s1);
+    assert (u_orig.u_own_order.ord_total_q == u_mut.u_own_order.ord_total_q);
+    assert (u_orig.u_own_order.ord_total_s1 == u_mut.u_own_order.ord_total_s1);
+    assert (u_orig.u_peer_order.ord_active_q == u_mut.u_peer_order.ord_active_q);
+    assert (u_orig.u_peer_order.ord_lanes_s1 == u_mut.u_peer_order.ord_lanes_s1);
+    assert (u_orig.u_peer_order.ord_lidx_q == u_mut.u_peer_order.ord_lidx_q);
+    assert (u_orig.u_peer_order.ord_map8_q == u_mut.u_peer_order.ord_map8_q);
+    assert (u_orig.u_peer_order.ord_map8_s1 == u_mut.u_peer_order.ord_map8_s1);
+    assert (u_orig.u_peer_order.ord_prefix_s1 == u_mut.u_peer_order.ord_prefix_s1);
+    assert (u_orig.u_peer_order.ord_psel_q == u_mut.u_peer_order.ord_psel_q);
+    assert (u_orig.u_peer_order.ord_tag_q == u_mut.u_peer_order.ord_tag_q);
+    assert (u_orig.u_peer_order.ord_tag_s1 == u_mut.u_peer_order.ord_tag_s1);
+    assert (u_orig.u_peer_order.ord_total_q == u_mut.u_peer_order.ord_total_q);
+    assert (u_orig.u_peer_order.ord_total_s1 == u_mut.u_peer_order.ord_total_s1);
+    assert (u_orig.lm_peer_fresh == u_mut.lm_peer_fresh || u_orig.lm_state == 4'd0);
+  end
+
 endmodule

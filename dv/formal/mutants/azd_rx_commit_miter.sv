@@ -11,6 +11,8 @@ module azd_rx_commit_miter (
     rr_resume,
     rr_abort,
     lm_peer_reset,
+    lm_link_up,
+    pb_room,
     rs_room
 );
 
@@ -20,12 +22,13 @@ module azd_rx_commit_miter (
   parameter integer BUILD = AZD_BUILD_D2D;
 
   // entry layout of the commit stage: three segment records, tail bits, slice use, abort,
-  // sequence and burst state
+  // sequence, burst state and the C2C taint bits
   localparam integer SLOTS = 3;
   localparam integer DEPTH = 8;
   localparam integer SEG_W = 1 + AZD_CH_W + AZD_POS_W + (AZD_POS_W + 1) + 4 + 3 + 1;
   localparam integer ENT_TAIL = SLOTS * SEG_W;
-  localparam integer ENT_W = ENT_TAIL + SLOTS + SLOTS * AZD_SLICES + 1 + AZD_SEQ_W + AZD_CH_W + 3;
+  localparam integer ENT_W = ENT_TAIL + SLOTS + SLOTS * AZD_SLICES + 1 + AZD_SEQ_W + AZD_CH_W + 3 +
+      AZD_PKT_CHANNELS + 1;
 
   input logic clk;
   input logic rst_n;
@@ -39,6 +42,8 @@ module azd_rx_commit_miter (
   input logic rr_resume;
   input logic rr_abort;
   input logic lm_peer_reset;
+  input logic lm_link_up;
+  input logic [1:0] pb_room;
   input logic [AZD_SLICES-1:0] rs_room;
 
   logic cw_valid[2];
@@ -62,7 +67,8 @@ module azd_rx_commit_miter (
   `define AZD_CM_PORTS(s) \
       .clk(clk), .rst_n(rst_n), .rr_valid(rr_valid), .rr_data(rr_data), .rr_ctrl(rr_ctrl), \
       .rr_good(rr_good), .rr_bad(rr_bad), .rr_seq(rr_seq), .rr_first(rr_first), \
-      .rr_resume(rr_resume), .rr_abort(rr_abort), .lm_peer_reset(lm_peer_reset), .rs_room(rs_room), \
+      .rr_resume(rr_resume), .rr_abort(rr_abort), .lm_peer_reset(lm_peer_reset), .lm_link_up(lm_link_up), .rs_room(rs_room), \
+      .pb_room(pb_room), \
       .cw_valid(cw_valid[s]), \
       .cw_data(cw_data[s]), \
       .cw_seg_v(cw_seg_v[s]), \
@@ -125,6 +131,9 @@ module azd_rx_commit_miter (
     assert (u_orig.cm_strip == u_mut.cm_strip);
     assert (u_orig.cm_tail == u_mut.cm_tail);
     assert (u_orig.cm_waiting == u_mut.cm_waiting);
+    assert (u_orig.cm_link_q == u_mut.cm_link_q);
+    assert (u_orig.cm_lost == u_mut.cm_lost);
+    assert (u_orig.cm_taint == u_mut.cm_taint);
     assert (u_orig.cw_abort == u_mut.cw_abort);
     assert (u_orig.cw_seg_bytes == u_mut.cw_seg_bytes);
     assert (u_orig.cw_seg_ch == u_mut.cw_seg_ch);
@@ -165,6 +174,11 @@ module azd_rx_commit_miter (
     assert (u_orig.u_scan.cs_valid == u_mut.u_scan.cs_valid);
     assert (u_orig.u_scan.cs_valid_s1 == u_mut.u_scan.cs_valid_s1);
     assert (u_orig.u_scan.cs_word_s1 == u_mut.u_scan.cs_word_s1);
+    assert (u_orig.u_scan.cs_bursts_s1 == u_mut.u_scan.cs_bursts_s1);
+    assert (u_orig.u_scan.cs_ack0 == u_mut.u_scan.cs_ack0);
+    assert (u_orig.u_scan.cs_drop_ch == u_mut.u_scan.cs_drop_ch);
+    assert (u_orig.u_scan.cs_drop_all == u_mut.u_scan.cs_drop_all);
+    assert (u_orig.u_scan.cs_last_err == u_mut.u_scan.cs_last_err);
     for (int e = 0; e < DEPTH; e++) begin
       for (int b = 0; b < ENT_W; b++)
       if (b < ENT_TAIL || b >= ENT_TAIL + SLOTS)
