@@ -43,5 +43,6 @@ rtl/common/azd_ram_1rw.v ../../rtl/common/azd_ram_1rw.v
 rtl/retry/azd_retry_tx.v ../../rtl/retry/azd_retry_tx.v
 rtl/retry/azd_retry_rx.v ../../rtl/retry/azd_retry_rx.v
 azd_replay_env.sv
+azd_replay_env_ports.svh
 azd_replay_chk.sv
 azd_replay_fv.sv

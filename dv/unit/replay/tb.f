@@ -1,4 +1,5 @@
 -Idv/formal/include
+-Idv/formal
 -Irtl/include
 rtl/common/azd_ram_1rw.v
 rtl/retry/azd_retry_tx.v

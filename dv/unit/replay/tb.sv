@@ -57,38 +57,7 @@ module tb;
   azd_replay_env #(
       .CM_LAT(3)
   ) u_env (
-      .clk(clk),
-      .rst_n(rst_n),
-      .calm_in(calm_in),
-      .adv_in(adv_in),
-      .retry_timeout_in(retry_timeout_in),
-      .ack_timeout_in(ack_timeout_in),
-      .unack_limit_in(unack_limit_in),
-      .pk_ctrl_in(pk_ctrl_in),
-      .pk_idle_in(pk_idle_in),
-      .pk_mark_in(pk_mark_in),
-      .fwd_drop_in(fwd_drop_in),
-      .fwd_pop_in(fwd_pop_in),
-      .fwd_bad_in(fwd_bad_in),
-      .fwd_alter_in(fwd_alter_in),
-      .fwd_tag_in(fwd_tag_in),
-      .rev_ack_in(rev_ack_in),
-      .rev_pop_in(rev_pop_in),
-      .rev_drop_in(rev_drop_in),
-      .guard_in(guard_in),
-      .retrain_in(retrain_in),
-      .freeze_in(freeze_in),
-      .calm_q(calm_q),
-      .dlv1_q(dlv1_q),
-      .dlv2_q(dlv2_q),
-      .order_err_q(order_err_q),
-      .resume_err_q(resume_err_q),
-      .beat_err_q(beat_err_q),
-      .link_err_q(link_err_q),
-      .t1_sent_q(t1_sent_q),
-      .t2_sent_q(t2_sent_q),
-      .wait1_q(wait1_q),
-      .retrain_seen_q(retrain_seen_q)
+`include "azd_replay_env_ports.svh"
   );
 
   azd_replay_chk u_chk (
