@@ -3,24 +3,29 @@ stream
 strict
 
 [options]
-mode prove
+stream: mode prove
+stream: depth 1
+# the keep mask of the first transfer after reset differs while tvalid is low
+strict: mode bmc
+strict: depth 12
+strict: expect fail
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 ! python3 mutate.py M13 .
-stream: read_slang -I rtl/include rtl/common/azd_ram_1r1w.v rtl/rx/azd_rx_egress.v azd_rx_egress_mut.v dv/formal/mutants/azd_rx_egress_miter.sv --top azd_rx_egress_miter
-strict: read_slang -G STRICT=1 -I rtl/include rtl/common/azd_ram_1r1w.v rtl/rx/azd_rx_egress.v azd_rx_egress_mut.v dv/formal/mutants/azd_rx_egress_miter.sv --top azd_rx_egress_miter
+stream: read_slang -I rtl/include dv/formal/mutants/azd_ram_1r1w_free.sv rtl/rx/azd_rx_egress.v azd_rx_egress_mut.v dv/formal/mutants/azd_rx_egress_miter.sv --top azd_rx_egress_miter
+strict: read_slang -G STRICT=1 -I rtl/include dv/formal/mutants/azd_ram_1r1w_free.sv rtl/rx/azd_rx_egress.v azd_rx_egress_mut.v dv/formal/mutants/azd_rx_egress_miter.sv --top azd_rx_egress_miter
 prep -top azd_rx_egress_miter
-# memories and unreset registers power up equal (zero) in both copies
-memory_map
+# unreset registers power up equal (zero) in both copies, and the ram's read value is free
 setundef -zero -init
+setundef -undriven -anyseq
 
 [files]
 dv/formal/mutants/mutate.py
 dv/mutants.tsv dv/mutants.tsv
 rtl/include rtl/include
-rtl/common/azd_ram_1r1w.v rtl/common/azd_ram_1r1w.v
+dv/formal/mutants/azd_ram_1r1w_free.sv dv/formal/mutants/azd_ram_1r1w_free.sv
 rtl/rx/azd_rx_egress.v rtl/rx/azd_rx_egress.v
 dv/formal/mutants/azd_rx_egress_miter.sv dv/formal/mutants/azd_rx_egress_miter.sv

@@ -1,33 +1,23 @@
+[tasks]
+prove
+cover
+
 [options]
-# with free inputs the outputs differ three cycles after reset, through queue records offered in
-# the first cycle after reset, which no queue can do, so this run is expected to fail
-mode bmc
-depth 5
-expect fail
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 8
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-! python3 mutate.py M25 gate keep
-read_slang -I rtl/include rtl/common/azd_ram_1r1w.v rtl/tx/azd_tx_sched_engine.v rtl/tx/azd_tx_sched.v --top azd_tx_sched
-prep -top azd_tx_sched
-rename azd_tx_sched gold
-design -stash gold
-read_slang -I rtl/include rtl/common/azd_ram_1r1w.v gate/azd_tx_sched_engine.v rtl/tx/azd_tx_sched.v --top azd_tx_sched
-prep -top azd_tx_sched
-rename azd_tx_sched gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-miter -equiv -flatten -make_assert gold gate miter
-hierarchy -top miter
-memory_map
-opt_clean
-# both copies start from their reset state, unreset registers at zero
-sim -clock in_clk -resetn in_rst_n -rstlen 1 -n 0 -zinit -w
-setundef -zero -init
-# an index past the end reads zero in both copies, because the AIGER model takes no x
+! python3 mutate.py M25 .
+read_slang -I rtl/include rtl/tx/azd_tx_sched_engine.v azd_tx_sched_engine_mut.v dv/formal/mutants/azd_tx_sched_engine_miter.sv --top azd_tx_sched_engine_miter
+prep -top azd_tx_sched_engine_miter
+# a port of the unit that the miter leaves open would be free in each copy
+check -assert
+# an index past the end of a slot vector reads zero in both copies
 techmap t:$shiftx
 setundef -zero
 
@@ -35,6 +25,5 @@ setundef -zero
 dv/formal/mutants/mutate.py
 dv/mutants.tsv dv/mutants.tsv
 rtl/include rtl/include
-rtl/common/azd_ram_1r1w.v rtl/common/azd_ram_1r1w.v
 rtl/tx/azd_tx_sched_engine.v rtl/tx/azd_tx_sched_engine.v
-rtl/tx/azd_tx_sched.v rtl/tx/azd_tx_sched.v
+dv/formal/mutants/azd_tx_sched_engine_miter.sv dv/formal/mutants/azd_tx_sched_engine_miter.sv

@@ -95,4 +95,49 @@ module azd_rx_egress_miter (
     assert (rs_events[0] == rs_events[1]);
   end
 
+  // inductive strengthening: the copies differ at most in a keep count or keep mask that
+  // travels without its valid bit
+  always_comb begin
+    assert (u_orig.eg_act == u_mut.eg_act);
+    assert (u_orig.eg_bank == u_mut.eg_bank);
+    assert (u_orig.eg_bytes == u_mut.eg_bytes);
+    assert (u_orig.eg_ch == u_mut.eg_ch);
+    assert (u_orig.eg_cp == u_mut.eg_cp);
+    assert (u_orig.eg_d1_dest == u_mut.eg_d1_dest);
+    assert (u_orig.eg_d1_last == u_mut.eg_d1_last);
+    assert (u_orig.eg_d1_rot == u_mut.eg_d1_rot);
+    assert (u_orig.eg_d1_user == u_mut.eg_d1_user);
+    assert (u_orig.eg_d1_v == u_mut.eg_d1_v);
+    assert (u_orig.eg_d2_data == u_mut.eg_d2_data);
+    assert (u_orig.eg_d2_dest == u_mut.eg_d2_dest);
+    assert (u_orig.eg_d2_last == u_mut.eg_d2_last);
+    assert (u_orig.eg_d2_rot == u_mut.eg_d2_rot);
+    assert (u_orig.eg_d2_user == u_mut.eg_d2_user);
+    assert (u_orig.eg_d2_v == u_mut.eg_d2_v);
+    assert (u_orig.eg_eop == u_mut.eg_eop);
+    assert (u_orig.eg_err == u_mut.eg_err);
+    assert (u_orig.eg_n_ram == u_mut.eg_n_ram);
+    assert (u_orig.eg_norow == u_mut.eg_norow);
+    assert (u_orig.eg_nrow == u_mut.eg_nrow);
+    assert (u_orig.eg_rem == u_mut.eg_rem);
+    assert (u_orig.eg_row == u_mut.eg_row);
+    assert (u_orig.m_axis_tdata == u_mut.m_axis_tdata);
+    assert (u_orig.m_axis_tdest == u_mut.m_axis_tdest);
+    assert (u_orig.m_axis_tlast == u_mut.m_axis_tlast);
+    assert (u_orig.m_axis_tuser == u_mut.m_axis_tuser);
+    assert (u_orig.m_axis_tvalid == u_mut.m_axis_tvalid);
+    assert (u_orig.rs_ev_err_pkt == u_mut.rs_ev_err_pkt);
+    assert (u_orig.rs_ev_rx_pkt == u_mut.rs_ev_rx_pkt);
+    assert (u_orig.eg_d1_kcnt == u_mut.eg_d1_kcnt || !u_orig.eg_d1_v);
+    assert (u_orig.eg_d2_kcnt == u_mut.eg_d2_kcnt || !u_orig.eg_d2_v);
+    assert (u_orig.m_axis_tkeep == u_mut.m_axis_tkeep || !u_orig.m_axis_tvalid);
+    assert (u_orig.eg_rn_ram.rd_data == u_mut.eg_rn_ram.rd_data);
+    assert (u_orig.eg_rn_ram.rd_en == u_mut.eg_rn_ram.rd_en);
+    assert (u_orig.eg_rn_ram.rd_addr == u_mut.eg_rn_ram.rd_addr);
+  end
+
+  // both next-row rams take the same writes from the same state, so a read of one address
+  // returns the same row in both; a read address that differs fails above first
+  always_comb assume (u_orig.eg_rn_ram.rd_value == u_mut.eg_rn_ram.rd_value);
+
 endmodule
