@@ -612,33 +612,61 @@ line.
 A fault is caught when its test fails, an assertion fires or the cycle
 watchdog expires. A build error or a wall-clock time-out is never a kill. A
 fault that survives must be proved equivalent by the SymbiYosys script named
-in its row. ``make mutants MUTANT_PROOFS=1`` repeats each such proof, which
-must then pass within the run's time limit. The CI run does not repeat them,
-because the M04 proof ran for more than 55 minutes without finishing when it
-was repeated, and it reports those rows as equivalent by a committed proof
-that was not repeated. Each proof compares the original and the faulty copy after a
-common reset, and all but the M11 proof start registers that have no reset
-at zero in both copies. At most two rows may be waived instead, each with
-its reason.
+in its row, and every ``make mutants`` run repeats that proof, which must pass
+within the run's limit of 600 s. At most two rows may be waived instead, each
+with its reason. No row is waived.
 
-====  ==========================  ============================================
-Row   Unit                        Proof
-====  ==========================  ============================================
-M02   lane transmitter            k-induction over a miter with register
-                                  correspondence
-M04   lane receiver               PDR on the received words while valid
-M11   link manager                PDR on every output
-M13   receive egress              PDR on the stream outputs while valid
-M21   receive commit stage        k-induction in both builds
-====  ==========================  ============================================
+Every proof is an unbounded k-induction (smtbmc with bitwuzla) over a miter
+of the original and the faulty copy after a common reset, with the
+registers that have no reset at zero in both copies. The miter asserts
+every output equal. As the strengthening that lets the induction close, it
+also asserts every register of the two copies equal, except for the
+difference that the fault leaves and that no output shows. A hand-written
+miter that leaves an input of its unit open fails to build, because the
+proof scripts make slang's ``unconnected-input-port`` warning an error, so an
+input added to the unit later cannot become a free input of each copy.
 
-M25 is the one waived row. The fault changes a scheduler engine's active
-flag while reset is asserted. The counterexample that the bounded run
-``dv/formal/mutants/M25.sby`` finds with free inputs offers queue records in
-the first cycle after reset. No queue can do that, because the queues leave
-reset with the scheduler and a write reaches the records two cycles after it
-is accepted. With every record kept empty during reset and in the first
-cycle after it, ``dv/formal/mutants/M25_queues.sby`` finds no output
-difference in the first four cycles, a bound of depth 4. Every tx_sched test
-gives the same scheduler outputs in every cycle with and without the fault. An equivalence proof that assumes the
-queues' reset behaviour is not written.
+====  ====================  =============================================  =====  ============
+Row   Unit                  Difference allowed by the strengthening        Depth  Time
+====  ====================  =============================================  =====  ============
+M02   lane transmitter      a keystream stage not marked scrambled         2      200 s
+M04   lane receiver         the faulty register, which copies its input    2      85 s
+                            in every cycle out of reset
+M11   link manager          the peer-fresh flag while the manager is off,  1      21 s
+                            because entering lock clears it
+M13   receive egress        a keep count or keep mask whose valid bit is   1      43 s
+                            clear (tdata and tkeep compared while tvalid)
+M21   receive commit stage  the tail bits of a held entry whose segment    2      226 s, 381 s
+                            is invalid, in the D2D and C2C builds
+M25   scheduler engine      the active and write-back flags and the        1      407 s
+                            finished slots for three cycles after reset,
+                            then a round count two behind
+====  ====================  =============================================  =====  ============
+
+Times are wall-clock times of single runs on a shared machine at a load of
+20 to 30 on 8 cores. The M04 miter is built by Yosys (``expose -dff`` makes
+every register but the faulty one an output of both copies), and the
+others are written out in ``dv/formal/mutants``.
+
+The M13 proof replaces the next-row RAM of the egress unit in both copies
+by a stand-in whose read returns a free value, assumed equal in both
+copies. Both RAMs take the same writes from the same state, so a read of one
+address returns the same row, and the miter asserts the read enable and
+address equal. Task ``strict`` compares tkeep also while tvalid is low and is
+expected to fail: the faulty copy's first transfer after reset carries a
+different keep mask with tvalid low.
+
+The M25 proof takes one scheduler engine and its faulty copy, with three
+assumptions. The queues show no record during reset and in the first cycle
+after it, because the record outputs of ``azd_tx_queue`` and
+``azd_proto_txq`` are registers reset to zero in the scheduler's reset
+domain. The configuration registers of ``azd_tx_sched`` hold their nonzero
+reset values in that cycle. The peer engine counts rounds as the proof
+asserts of this one (one round per cycle for three cycles after reset, the
+faulty copy behind by 0, 1 and then 2). The round count leaves a register,
+so this circular assumption holds cycle by cycle for the two engines of
+``azd_tx_sched``. With the fault an engine leaves reset active on slot 0,
+finds nothing eligible and closes that slot, which delays its first round
+wrap by two cycles. Both engines trail by the same amount, so the round
+barrier, which compares the two counts, decides as in the original. Task
+``cover`` shows a burst issued under these assumptions.

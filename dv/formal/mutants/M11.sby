@@ -6,11 +6,10 @@ depth 1
 smtbmc bitwuzla
 
 [script]
+# a port of the unit that the miter leaves open is an error, not a free input of each copy
 ! python3 mutate.py M11 .
-read_slang -I rtl/include rtl/align/azd_lane_order.v rtl/align/azd_link_mgr.v azd_link_mgr_mut.v dv/formal/mutants/azd_link_mgr_miter.sv --top azd_link_mgr_miter
+read_slang -Werror=unconnected-input-port -I rtl/include rtl/align/azd_lane_order.v rtl/align/azd_link_mgr.v azd_link_mgr_mut.v dv/formal/mutants/azd_link_mgr_miter.sv --top azd_link_mgr_miter
 prep -top azd_link_mgr_miter
-# a port of the unit that the miter leaves open would be free in each copy
-check -assert
 # unreset registers power up equal (zero) in both copies
 setundef -zero -init
 

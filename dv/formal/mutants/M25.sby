@@ -12,11 +12,10 @@ cover: depth 8
 smtbmc bitwuzla
 
 [script]
+# a port of the unit that the miter leaves open is an error, not a free input of each copy
 ! python3 mutate.py M25 .
-read_slang -I rtl/include rtl/tx/azd_tx_sched_engine.v azd_tx_sched_engine_mut.v dv/formal/mutants/azd_tx_sched_engine_miter.sv --top azd_tx_sched_engine_miter
+read_slang -Werror=unconnected-input-port -I rtl/include rtl/tx/azd_tx_sched_engine.v azd_tx_sched_engine_mut.v dv/formal/mutants/azd_tx_sched_engine_miter.sv --top azd_tx_sched_engine_miter
 prep -top azd_tx_sched_engine_miter
-# a port of the unit that the miter leaves open would be free in each copy
-check -assert
 # an index past the end of a slot vector reads zero in both copies
 techmap t:$shiftx
 setundef -zero
