@@ -230,10 +230,11 @@ A covering test marked as not yet written is in the plan of
      - Mutant M02 was waived because its equivalence proof did not finish, and
        M21 and M25 survived with neither a test nor a proof.
      - test gap
-     - M02 and M21 are proved equivalent by k-induction over miters
-       strengthened by register correspondence. M25 stays open
-       (dv/mutants.tsv).
-     - dv/formal/mutants/M02.sby, dv/formal/mutants/M21.sby
+     - M02, M21 and M25 are proved equivalent by k-induction over miters
+       strengthened by register correspondence, and every mutant run repeats
+       the proofs.
+     - dv/formal/mutants/M02.sby, dv/formal/mutants/M21.sby,
+       dv/formal/mutants/M25.sby
    * - D8
      - With 32 blocks of skew in both directions the acknowledge round trip
        comes close to the unacknowledged limit of 160 beats.
