@@ -56,7 +56,8 @@ clean:
 FORMAL_PROOFS ?= replay_halts replay_safety replay_cover replay_progress guard_prove guard_cover
 FORMAL_TIMEOUT ?= 420
 FORMAL_WIDTHS := -e 's/AZD_BEAT_WORDS = 16;/AZD_BEAT_WORDS = 4;/' -e 's/AZD_POS_W = 4;/AZD_POS_W = 2;/' \
-  -e 's/AZD_SEQ_W = 8;/AZD_SEQ_W = 4;/' -e 's/AZD_REPLAY_DEPTH = 256;/AZD_REPLAY_DEPTH = 16;/'
+  -e 's/AZD_SEQ_W = 8;/AZD_SEQ_W = 4;/' -e 's/AZD_REPLAY_DEPTH = 256;/AZD_REPLAY_DEPTH = 16;/' \
+  -e 's/AZD_POOL_ROWS = 512;/AZD_POOL_ROWS = 8;/' -e 's/AZD_POOL_ROW_W = 9;/AZD_POOL_ROW_W = 3;/'
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 formal:
 	@sed $(FORMAL_WIDTHS) rtl/include/azd_defs.vh | cmp -s - dv/formal/include/azd_defs.vh || \

@@ -51,8 +51,8 @@ localparam integer AZD_RETRY_ATTEMPTS_MAX = 8;
 
 // memories
 localparam integer AZD_TXQ_CH_ROWS = 16;
-localparam integer AZD_POOL_ROWS = 512;
-localparam integer AZD_POOL_ROW_W = 9;
+localparam integer AZD_POOL_ROWS = 8;
+localparam integer AZD_POOL_ROW_W = 3;
 localparam integer AZD_DESKEW_DEPTH = 64;
 localparam integer AZD_DESKEW_MAX_SKEW = 32;
 
