@@ -119,6 +119,57 @@ module azd_rowpool_fv (
     end
   end
 
+  // inductive strengthening: reference counts match the client's view, and the free rows
+  // (never given out, or in a queue's ram, fetch register or output entries) are distinct
+  // and not owned
+  localparam int SLOTS = ROWS + 3;
+  logic [2*SLOTS-1:0] slot_v;
+  logic [ROW_W-1:0] slot_row[2*SLOTS];
+  `define AZD_QUEUE_SLOTS(q, base) \
+    for (int k = 0; k < ROWS; k++) begin \
+      slot_v[base+k] = ROW_W'(k - int'(u_pool.q.rf_rd_ptr)) < u_pool.q.rf_ram_cnt; \
+      slot_row[base+k] = u_pool.q.rf_ram.g_flop.mem[k]; \
+    end \
+    slot_v[base+ROWS] = u_pool.q.rf_fetch_q; \
+    slot_row[base+ROWS] = u_pool.q.rf_ram.rd_data; \
+    slot_v[base+ROWS+1] = u_pool.q.rf_out0_v; \
+    slot_row[base+ROWS+1] = u_pool.q.rf_out0; \
+    slot_v[base+ROWS+2] = u_pool.q.rf_out1_v; \
+    slot_row[base+ROWS+2] = u_pool.q.rf_out1;
+  always_comb begin
+    `AZD_QUEUE_SLOTS(rp_fifo_a, 0)
+    `AZD_QUEUE_SLOTS(rp_fifo_b, SLOTS)
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (owned_q[r])
+          assert ({1'b0, u_pool.rp_rc[r]} == {1'b0, segs_q[r]} +
+              (CNT_W + 1)'(u_pool.rp_dec_a_q && u_pool.rp_dec_a_row_q == r) +
+              (CNT_W + 1)'(u_pool.rp_dec_b_q && u_pool.rp_dec_b_row_q == r));
+        else assert (u_pool.rp_rc[r] == '0 && segs_q[r] == '0);
+        if (u_pool.rp_dec_a_q && u_pool.rp_dec_a_row_q == r) assert (owned_q[r]);
+        if (u_pool.rp_dec_b_q && u_pool.rp_dec_b_row_q == r) assert (owned_q[r]);
+        if (r >= int'(u_pool.rp_fresh)) assert (!owned_q[r]);
+      end
+      assert (u_pool.rp_fresh <= (ROW_W + 1)'(ROWS));
+      assert (u_pool.rp_fifo_a.rf_ram_cnt <= (ROW_W + 1)'(ROWS));
+      assert (u_pool.rp_fifo_b.rf_ram_cnt <= (ROW_W + 1)'(ROWS));
+      assert (ROW_W'(u_pool.rp_fifo_a.rf_wr_ptr - u_pool.rp_fifo_a.rf_rd_ptr) == ROW_W'(u_pool.rp_fifo_a.rf_ram_cnt));
+      assert (ROW_W'(u_pool.rp_fifo_b.rf_wr_ptr - u_pool.rp_fifo_b.rf_rd_ptr) == ROW_W'(u_pool.rp_fifo_b.rf_ram_cnt));
+      assert (!u_pool.rp_fifo_a.rf_out1_v || u_pool.rp_fifo_a.rf_out0_v);
+      assert (!u_pool.rp_fifo_b.rf_out1_v || u_pool.rp_fifo_b.rf_out0_v);
+      for (int i = 0; i < 2 * SLOTS; i++) begin
+        if (slot_v[i]) begin
+          assert (!owned_q[slot_row[i]]);
+          assert (slot_row[i] < u_pool.rp_fresh);
+          for (int j = i + 1; j < 2 * SLOTS; j++) if (slot_v[j]) assert (slot_row[i] != slot_row[j]);
+        end
+      end
+    end
+  end
+
   // a row given out again after a release, and every row owned at once
   logic again_q;
   always @(posedge clk) begin
