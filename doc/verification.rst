@@ -438,10 +438,11 @@ with ``make model``. Its scope and findings are in :doc:`retry`.
 ``make formal`` runs the SymbiYosys proofs below, two at a time, and prints
 one line per proof with its engine, its depth or ``unbounded``, its result and
 its time. It fails on a proof that fails, ends undecided or runs past 420 s.
-The proofs read the shipped RTL with ``dv/formal/include/azd_defs.vh``, which
-is ``rtl/include/azd_defs.vh`` with a beat of 4 words (a 2-bit word
-position), a 4-bit sequence number and a replay buffer of 16 beats. The
-target fails if that file differs from the shipped one in any other line.
+The replay and row pool proofs read the shipped RTL with
+``dv/formal/include/azd_defs.vh``, which is ``rtl/include/azd_defs.vh`` with
+a beat of 4 words (a 2-bit word position), a 4-bit sequence number, a replay
+buffer of 16 beats and a pool of 8 rows. The target fails if that file
+differs from the shipped one in any other line.
 
 Replay environment
 ~~~~~~~~~~~~~~~~~~
@@ -554,6 +555,25 @@ unreset registers, including the memory, start at zero. Without the second
 step abc pdr did not finish within 10 minutes. The AXI request and doorbell
 buffers (``pb_room``) are not covered. The concurrent forms are ``a_room``
 and ``a_guard_is_rollback`` of the unit's bound checker.
+
+Row pool
+~~~~~~~~
+
+``dv/formal/azd_rowpool_fv.sv`` drives ``azd_rx_rowpool`` and its two
+release queues at a pool of eight rows (a 3-bit row number) from a stand-in
+client. The client allocates an available row together with one to seven
+segments, adds segments only to a row it owns, and releases only segments
+that are there, one or two per cycle, as the reassembly unit does. A row is
+owned from its allocation until the pool releases it. The proof shows that
+no owned row is given out or waits at the head of a release queue, that the
+rows never given out, the rows in the two queues and the owned rows add up
+to eight, so that no row is lost, and that the used count equals the number
+of owned rows. It is a k-induction of depth 2, strengthened by assertions
+that an owned row's reference count is the client's count plus its
+decrements in flight, that a row not owned has no count, and that the free
+rows are distinct and not owned. Task ``cover`` reaches all eight rows owned
+at once and a row given out again after a release. With the fault of mutant
+M14 in the pool, a bounded run from reset fails ``a_none_lost`` at step 6.
 
 Results
 ~~~~~~~

@@ -1,18 +1,15 @@
 [tasks]
 prove
 cover
-pdr
 
 [options]
 prove: mode prove
 prove: depth 2
-pdr: mode prove
 cover: mode cover
 cover: depth 24
 
 [engines]
-pdr: abc pdr
-~pdr: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 read_slang -Werror=unconnected-input-port -I include rtl/common/azd_ram_1r1w.v rtl/rx/azd_rx_row_fifo.v rtl/rx/azd_rx_rowpool.v azd_rowpool_fv.sv --top azd_rowpool_fv
