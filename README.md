@@ -68,10 +68,11 @@ The test command is `make ci`. It runs:
   build;
 - `make elab`: Yosys with slang reads each build and checks for latches,
   combinational loops, undriven and multiply driven nets;
-- `make formal`: the SymbiYosys proofs of `dv/formal` (replay at small
-  widths, the commit guard), one line per proof with its depth;
+- `make formal`: the SymbiYosys proofs of `dv/formal` (replay and the row
+  pool at small widths, the commit guard), one line per proof with its depth;
 - `make mutants`: the one-line faults of `dv/mutants.tsv`, each applied to a
-  copy of the design and run against the test named in its row;
+  copy of the design and run against the test named in its row, and the
+  equivalence proof of each fault that survives;
 - `make test`: every unit bench and the top-level bench of each build,
   ending with an `N passed, N failed` line. Lines of a test list marked
   `known-issue` run and are reported, and do not fail the run.
