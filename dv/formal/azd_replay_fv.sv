@@ -46,7 +46,7 @@ module azd_replay_fv (
   azd_replay_env #(
       .CM_LAT(1)
   ) u_env (
-`include "azd_replay_env_ports.svh"
+      `include "azd_replay_env_ports.svh"
   );
 
 `ifndef AZD_HALTS

@@ -77,7 +77,8 @@ module azd_rowpool_fv (
     end else begin
       for (int r = 0; r < ROWS; r++) begin
         if (alloc_in && rp_row == r) owned_q[r] <= 1'b1;
-        else if ((release_a && release_a_row == r) || (release_b && release_b_row == r)) owned_q[r] <= 1'b0;
+        else if ((release_a && release_a_row == r) || (release_b && release_b_row == r))
+          owned_q[r] <= 1'b0;
         segs_q[r] <= ((alloc_in && rp_row == r) ? CNT_W'(0) : segs_q[r]) +
             ((inc_v && inc_row == r) ? CNT_W'(inc_n) : CNT_W'(0)) -
             CNT_W'(dec_a_in && dec_a_row_in == r) - CNT_W'(dec_b_in && dec_b_row_in == r);
@@ -124,7 +125,7 @@ module azd_rowpool_fv (
   // and not owned
   localparam int SLOTS = ROWS + 3;
   logic [2*SLOTS-1:0] slot_v;
-  logic [ROW_W-1:0] slot_row[2*SLOTS];
+  logic [  ROW_W-1:0] slot_row[2*SLOTS];
   `define AZD_QUEUE_SLOTS(q, base) \
     for (int k = 0; k < ROWS; k++) begin \
       slot_v[base+k] = ROW_W'(k - int'(u_pool.q.rf_rd_ptr)) < u_pool.q.rf_ram_cnt; \
@@ -144,11 +145,13 @@ module azd_rowpool_fv (
   always_comb begin
     if (rst_n) begin
       for (int r = 0; r < ROWS; r++) begin
-        if (owned_q[r])
+        if (owned_q[r]) begin
           assert ({1'b0, u_pool.rp_rc[r]} == {1'b0, segs_q[r]} +
               (CNT_W + 1)'(u_pool.rp_dec_a_q && u_pool.rp_dec_a_row_q == r) +
               (CNT_W + 1)'(u_pool.rp_dec_b_q && u_pool.rp_dec_b_row_q == r));
-        else assert (u_pool.rp_rc[r] == '0 && segs_q[r] == '0);
+        end else begin
+          assert (u_pool.rp_rc[r] == '0 && segs_q[r] == '0);
+        end
         if (u_pool.rp_dec_a_q && u_pool.rp_dec_a_row_q == r) assert (owned_q[r]);
         if (u_pool.rp_dec_b_q && u_pool.rp_dec_b_row_q == r) assert (owned_q[r]);
         if (r >= int'(u_pool.rp_fresh)) assert (!owned_q[r]);
@@ -164,7 +167,9 @@ module azd_rowpool_fv (
         if (slot_v[i]) begin
           assert (!owned_q[slot_row[i]]);
           assert (slot_row[i] < u_pool.rp_fresh);
-          for (int j = i + 1; j < 2 * SLOTS; j++) if (slot_v[j]) assert (slot_row[i] != slot_row[j]);
+          for (int j = i + 1; j < 2 * SLOTS; j++) begin
+            if (slot_v[j]) assert (slot_row[i] != slot_row[j]);
+          end
         end
       end
     end

@@ -97,6 +97,7 @@ module azd_tx_sched_engine_miter (
   always_ff @(posedge clk) phase <= !rst_n ? 2'd0 : phase + {1'b0, phase != 2'd3};
   wire in_phase0 = !rst_n || phase == 2'd0;
   wire [RND_W-1:0] phase_round = in_phase0 ? 2'd0 : phase;
+  wire [RND_W-1:0] lag = in_phase0 ? 2'd0 : ((phase == 2'd1) ? 2'd1 : 2'd2);
 
   // the scheduler's configuration registers hold their reset values in phase 0, and the
   // queues leave reset with the scheduler and show no record in its first cycle
@@ -113,9 +114,7 @@ module azd_tx_sched_engine_miter (
   // holds cycle by cycle
   always_comb begin
     if (in_phase0 || phase != 2'd3) assume (peer_round == phase_round);
-    if (in_phase0) assume (peer_round_mut == peer_round);
-    else if (phase == 2'd1) assume (peer_round_mut == peer_round - 2'd1);
-    else assume (peer_round_mut == peer_round - 2'd2);
+    assume (peer_round_mut == peer_round - lag);
   end
 
   // every output equal in every cycle, and the round as assumed of the peer
@@ -135,9 +134,7 @@ module azd_tx_sched_engine_miter (
     assert (ck_eop[0] == ck_eop[1]);
     assert (ck_eopb[0] == ck_eopb[1]);
     if (in_phase0 || phase != 2'd3) assert (round[0] == phase_round);
-    if (in_phase0) assert (round[1] == round[0]);
-    else if (phase == 2'd1) assert (round[1] == round[0] - 2'd1);
-    else assert (round[1] == round[0] - 2'd2);
+    assert (round[1] == round[0] - lag);
   end
 
   // a burst is issued in some trace, so the assumptions leave room for traffic

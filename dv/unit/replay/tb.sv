@@ -57,7 +57,7 @@ module tb;
   azd_replay_env #(
       .CM_LAT(3)
   ) u_env (
-`include "azd_replay_env_ports.svh"
+      `include "azd_replay_env_ports.svh"
   );
 
   azd_replay_chk u_chk (
