@@ -73,7 +73,7 @@ $(BUILD)/formal/%.result:
 	  result=$$(awk '{print $$1}' $$dir/status 2>/dev/null); [ -n "$$result" ] || result=TIMEOUT; \
 	  engine=$$(awk '/^\[engines\]/ {getline; print $$1 "-" $$2}' $$dir/config.sby 2>/dev/null); \
 	  bound=$$(awk '$$1 == "mode" {m = $$2} $$1 == "depth" {d = $$2} \
-	    END {print (m == "prove" && d == "") ? "unbounded" : m " depth " (d == "" ? 20 : d)}' $$dir/config.sby 2>/dev/null); \
+	    END {print (m == "prove") ? (d == "" ? "unbounded" : "unbounded k=" d) : m " depth " (d == "" ? 20 : d)}' $$dir/config.sby 2>/dev/null); \
 	  printf "formal %-22s %-16s %-16s %-8s %4d s\n" $${name%%_*}/$${name#*_} $$engine "$$bound" $$result \
 	    $$(($$(date +%s) - start)) > $@
 

@@ -579,20 +579,23 @@ Results
 ~~~~~~~
 
 Times are wall-clock times of one ``make formal`` run, two proofs at a
-time, on a shared machine with a load of about 19 on 8 cores. The whole run
-took 4 minutes 56 seconds of wall-clock time and 4 minutes 51 seconds of
-processor time.
+time, on a shared machine with a load of 20 to 24 on 8 cores, beside a
+mutant run of two jobs. The whole run took 10 minutes 7 seconds of
+wall-clock time. An earlier run of the replay and guard proofs alone, at a
+load of about 19, took 4 minutes 56 seconds.
 
-=================  ================  ===========  ========  ======
-Proof              Engine            Depth        Result    Time
-=================  ================  ===========  ========  ======
-replay/safety      smtbmc bitwuzla   25 cycles    pass      186 s
-replay/halts       smtbmc bitwuzla   24 cycles    pass      111 s
-replay/cover       smtbmc bitwuzla   24 cycles    pass      128 s
-replay/progress    smtbmc bitwuzla   40 cycles    pass      77 s
-guard/prove        abc pdr           unbounded    pass      57 s
-guard/cover        smtbmc bitwuzla   12 cycles    pass      33 s
-=================  ================  ===========  ========  ======
+=================  ================  ===============  ========  ======
+Proof              Engine            Depth            Result    Time
+=================  ================  ===============  ========  ======
+replay/safety      smtbmc bitwuzla   25 cycles        pass      362 s
+replay/halts       smtbmc bitwuzla   24 cycles        pass      198 s
+replay/cover       smtbmc bitwuzla   24 cycles        pass      279 s
+replay/progress    smtbmc bitwuzla   40 cycles        pass      128 s
+guard/prove        abc pdr           unbounded        pass      84 s
+guard/cover        smtbmc bitwuzla   12 cycles        pass      46 s
+rowpool/prove      smtbmc bitwuzla   unbounded (k=2)  pass      101 s
+rowpool/cover      smtbmc bitwuzla   24 cycles        pass      17 s
+=================  ================  ===============  ========  ======
 
 These are not proved:
 
@@ -605,7 +608,9 @@ These are not proved:
 * peer reset, freezes that start at different times on the two sides, and
   the other data direction;
 * the parser, the stamp and the commit stage themselves, which are
-  stand-ins.
+  stand-ins;
+* the row pool at its shipped 512 rows, and the ownership rules of the
+  per-channel lists that use it (``azd_rx_lists``).
 
 The transmitter builds a link word by concatenating its fields at their
 widths, so with a 4-bit sequence number the type and sequence fields sit
