@@ -654,24 +654,26 @@ input added to the unit later cannot become a free input of each copy.
 ====  ====================  =============================================  =====  ============
 Row   Unit                  Difference allowed by the strengthening        Depth  Time
 ====  ====================  =============================================  =====  ============
-M02   lane transmitter      a keystream stage not marked scrambled         2      200 s
-M04   lane receiver         the faulty register, which copies its input    2      85 s
+M02   lane transmitter      a keystream stage not marked scrambled         2      128 s
+M04   lane receiver         the faulty register, which copies its input    2      43 s
                             in every cycle out of reset
-M11   link manager          the peer-fresh flag while the manager is off,  1      21 s
+M11   link manager          the peer-fresh flag while the manager is off,  1      11 s
                             because entering lock clears it
-M13   receive egress        a keep count or keep mask whose valid bit is   1      43 s
+M13   receive egress        a keep count or keep mask whose valid bit is   1      21 s
                             clear (tdata and tkeep compared while tvalid)
-M21   receive commit stage  the tail bits of a held entry whose segment    2      226 s, 381 s
+M21   receive commit stage  the tail bits of a held entry whose segment    2      127 s, 167 s
                             is invalid, in the D2D and C2C builds
-M25   scheduler engine      the active and write-back flags and the        1      407 s
+M25   scheduler engine      the active and write-back flags and the        1      130 s
                             finished slots for three cycles after reset,
                             then a round count two behind
 ====  ====================  =============================================  =====  ============
 
-Times are wall-clock times of single runs on a shared machine at a load of
-20 to 30 on 8 cores. The M04 miter is built by Yosys (``expose -dff`` makes
-every register but the faulty one an output of both copies), and the
-others are written out in ``dv/formal/mutants``.
+Times are wall-clock times of one ``scripts/mutants.py run`` of the six rows,
+two rows at a time, on a shared machine at a load of about 20 on 8 cores.
+The run took 25 minutes with the twelve bench builds, and every proof
+passed. Tasks of one script run side by side. The M04 miter is built by
+Yosys (``expose -dff`` makes every register but the faulty one an output of
+both copies), and the others are written out in ``dv/formal/mutants``.
 
 The M13 proof replaces the next-row RAM of the egress unit in both copies
 by a stand-in whose read returns a free value, assumed equal in both
