@@ -539,8 +539,11 @@ so at the depth of ``replay/halts`` a retrain or freeze is checked only when
 it comes early. The progress bound is tight for the depth, since a bound of
 10 fails at step 38. It holds for traces of 40 cycles from reset, not for a
 link that has run longer. abc pdr ran on the safety properties for 23
-minutes, at a 2-word beat, without a result, so every replay result is
-bounded.
+minutes at a 2-word beat, and task ``safety_pdr`` for 15 minutes at the
+4-word beat of the proofs (frame 17), both without a result, so every
+replay result is bounded. A k-induction of the replay properties would need
+invariants that tie the transmitter's buffer, both sequence counters and the
+two queues of the environment together, and none is written yet.
 
 Commit guard
 ~~~~~~~~~~~~
