@@ -95,9 +95,6 @@ module azd_oob_fc_rx (
   reg [3:0] ofr_crc;
   reg [1:0] ofr_crc_hi;
   reg [ENTRIES-1:0] ofr_bits;
-  reg ofr_done_good;
-  reg ofr_done_fail;
-  reg [ENTRIES-1:0] ofr_done_cal;
 
   wire ofr_sync_full = ofr_sync == 2'b11;
   wire ofr_sync_half = ofr_sync == 2'b01 || ofr_sync == 2'b10;
@@ -111,6 +108,10 @@ module azd_oob_fc_rx (
   wire [ENTRIES-1:0] ofr_bits_next = {ofr_odd, ofr_even, ofr_bits[ENTRIES-1:2]};
   wire ofr_crc_ok = {ofr_crc_hi, ofr_even, ofr_odd} == ofr_crc;
 
+  // round results go to the queue below in the period after they are found
+  wire ofr_done_good = ofr_pair_v && ofr_end && ofr_crc_ok;
+  wire ofr_done_fail = ofr_pair_v && ((ofr_end && !ofr_crc_ok) || ofr_missing || ofr_misplaced);
+
   always @(posedge fc_rx_clk or negedge ofr_rx_rst_n) begin
     if (!ofr_rx_rst_n) begin
       ofr_in_round <= 1'b0;
@@ -118,12 +119,7 @@ module azd_oob_fc_rx (
       ofr_crc <= CRC4_INIT;
       ofr_crc_hi <= 2'b00;
       ofr_bits <= {ENTRIES{1'b0}};
-      ofr_done_good <= 1'b0;
-      ofr_done_fail <= 1'b0;
     end else if (ofr_pair_v) begin
-      ofr_done_good <= ofr_end && ofr_crc_ok;
-      ofr_done_fail <= (ofr_end && !ofr_crc_ok) || ofr_missing || ofr_misplaced;
-
       if (ofr_start) begin
         ofr_in_round <= 1'b1;
         ofr_period <= {{CNT_W - 1{1'b0}}, 1'b1};
@@ -142,10 +138,6 @@ module azd_oob_fc_rx (
         end
       end
     end
-  end
-
-  always @(posedge fc_rx_clk) begin
-    if (ofr_pair_v && ofr_end) ofr_done_cal <= ofr_bits;
   end
 
   // results wait here while the handshake is busy, in order: failures before the newest good
@@ -186,7 +178,7 @@ module azd_oob_fc_rx (
   end
 
   always @(posedge fc_rx_clk) begin
-    if (ofr_done_good) ofr_pend_cal <= ofr_done_cal;
+    if (ofr_done_good) ofr_pend_cal <= ofr_bits;
   end
 
   wire ofr_hs_valid;

@@ -84,44 +84,37 @@ module azd_oob_fc_tx (
   reg [CNT_W-1:0] oft_period;
   reg [ENTRIES-1:0] oft_round;
   reg [3:0] oft_crc;
-  reg oft_even;
-  reg oft_odd;
-  reg oft_sync;
   wire oft_start = (oft_period == {CNT_W{1'b0}});
   wire [ENTRIES-1:0] oft_bits = oft_start ? oft_snap : oft_round;
   wire oft_in_crc = (oft_period >= CRC_PERIOD);
   wire [3:0] oft_crc_now = oft_start ? CRC4_INIT : oft_crc;
+  wire oft_crc_high = (oft_period == CRC_PERIOD);
+  wire oft_even_d = oft_in_crc ? (oft_crc_high ? oft_crc[3] : oft_crc[1]) : oft_bits[0];
+  wire oft_odd_d = oft_in_crc ? (oft_crc_high ? oft_crc[2] : oft_crc[0]) : oft_bits[1];
 
   always @(posedge fc_clk or negedge oft_fc_rst_n) begin
     if (!oft_fc_rst_n) begin
       oft_period <= {CNT_W{1'b0}};
       oft_round <= {ENTRIES{1'b0}};
       oft_crc <= CRC4_INIT;
-      oft_even <= 1'b0;
-      oft_odd <= 1'b0;
-      oft_sync <= 1'b0;
     end else begin
       oft_period <= (oft_period == LAST_PERIOD) ? {CNT_W{1'b0}} : oft_period + 1'b1;
-      oft_sync   <= oft_start;
       if (oft_in_crc) begin
-        oft_even  <= (oft_period == CRC_PERIOD) ? oft_crc[3] : oft_crc[1];
-        oft_odd   <= (oft_period == CRC_PERIOD) ? oft_crc[2] : oft_crc[0];
         oft_round <= oft_bits;
       end else begin
-        oft_even  <= oft_bits[0];
-        oft_odd   <= oft_bits[1];
         oft_round <= {2'b00, oft_bits[ENTRIES-1:2]};
         oft_crc   <= crc4_step2(oft_crc_now, oft_bits[0], oft_bits[1]);
       end
     end
   end
 
-  // double data rate output: the rising-edge flop launches the even bit and the falling-edge flop
-  // the odd one; each holds the xor with the other, so the output needs no clock multiplexer
+  // double data rate output: the rising-edge flop launches the even bit of the period it opens and
+  // the falling-edge flop the odd one; each holds the xor with the other, so the output needs no
+  // clock multiplexer
   reg oft_rise_data;
   reg oft_rise_sync;
-  reg oft_odd_q;
-  reg oft_sync_q;
+  reg oft_odd;
+  reg oft_sync;
   reg oft_fall_data;
   reg oft_fall_sync;
 
@@ -129,13 +122,13 @@ module azd_oob_fc_tx (
     if (!oft_fc_rst_n) begin
       oft_rise_data <= 1'b0;
       oft_rise_sync <= 1'b0;
-      oft_odd_q <= 1'b0;
-      oft_sync_q <= 1'b0;
+      oft_odd <= 1'b0;
+      oft_sync <= 1'b0;
     end else begin
-      oft_rise_data <= oft_even ^ oft_fall_data;
-      oft_rise_sync <= oft_sync ^ oft_fall_sync;
-      oft_odd_q <= oft_odd;
-      oft_sync_q <= oft_sync;
+      oft_rise_data <= oft_even_d ^ oft_fall_data;
+      oft_rise_sync <= oft_start ^ oft_fall_sync;
+      oft_odd <= oft_odd_d;
+      oft_sync <= oft_start;
     end
   end
 
@@ -144,8 +137,8 @@ module azd_oob_fc_tx (
       oft_fall_data <= 1'b0;
       oft_fall_sync <= 1'b0;
     end else begin
-      oft_fall_data <= oft_odd_q ^ oft_rise_data;
-      oft_fall_sync <= oft_sync_q ^ oft_rise_sync;
+      oft_fall_data <= oft_odd ^ oft_rise_data;
+      oft_fall_sync <= oft_sync ^ oft_rise_sync;
     end
   end
 
