@@ -106,7 +106,10 @@ task automatic test_fc_loop();
   longint unsigned start;
   longint unsigned xoff_at;
   longint unsigned gate_at;
+  longint unsigned gate_first;
   longint unsigned last_row_at;
+  bit [AZD_PKT_CHANNELS-1:0] waiting;
+  int last_channel;
   int rows_at_xoff;
   int rows_max;
   int held;
@@ -141,11 +144,25 @@ task automatic test_fc_loop();
   end
   xoff_at = cycle;
   rows_at_xoff = int'(pool_used[1][0]);
-  while (sched_xon[0][0]) begin
-    @(posedge clk);
+
+  // every channel of the slice, as a late calendar chunk gates its channels up to a round later
+  waiting = '0;
+  for (int c = 0; c < AZD_PKT_CHANNELS; c += 2) waiting[c] = 1;
+  gate_first = 0;
+  gate_at = 0;
+  last_channel = 0;
+  while (waiting != '0) begin
+    for (int c = 0; c < AZD_PKT_CHANNELS; c += 2) begin
+      if (waiting[c] && !sched_xon[0][c]) begin
+        waiting[c] = 0;
+        if (gate_first == 0) gate_first = cycle;
+        gate_at = cycle;
+        last_channel = c;
+      end
+    end
+    if (waiting != '0) @(posedge clk);
     if (cycle - xoff_at > 2000) fail_now("the XOFF of slice 0 never reached side a");
   end
-  gate_at = cycle;
   rows_max = rows_at_xoff;
   last_row_at = xoff_at;
   repeat (3000) begin
@@ -162,6 +179,9 @@ task automatic test_fc_loop();
   $display(
       "FIGURE D2D flow-control loop: %0d cycles from the commit at the XOFF threshold to the last row gained, %0d rows gained, measured by make %s (top_fc_loop)",
       last_row_at - xoff_at, rows_max - rows_at_xoff, make_target);
+  $display(
+      "FIGURE calendar path of slice 0, commit to the far scheduler's XOFF: first channel %0d cycles, last channel %0d (channel %0d)",
+      gate_first - xoff_at, gate_at - xoff_at, last_channel);
   $display(
       "FIGURE calendar path, commit to the far scheduler's XOFF: %0d cycles; beat numbered to committed at the far side: at most %0d cycles; commit to acknowledge back: %0d to %0d cycles; most beats unacknowledged: %0d of %0d; gate to last row beyond the forward path: %0d cycles",
       gate_at - xoff_at, loop_forward_max[0], loop_return_min[0], loop_return_max[0],
