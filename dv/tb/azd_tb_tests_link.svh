@@ -5,8 +5,8 @@ localparam int LoopHeld = 12;
 localparam int LoopCalendarLag = 8;
 localparam int LoopCalendarLoss = 12;
 
-// C2C: 190 beats in the out-of-band loop as built plus 8 held past the gate
-localparam int C2cHeadroomRows = 200;
+// C2C: 189 beats in the loop as built plus 8 held past the gate
+localparam int C2cHeadroomRows = 197;
 
 function automatic int headroom_rows(int unack);
   int window;
