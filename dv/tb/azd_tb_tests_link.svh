@@ -1,8 +1,8 @@
 // flow-control loop as built and the pool headroom derived from it (doc/flow_control.rst), in
 // beats; a beat takes at most one row of a slice pool
-localparam int LoopCycles = 176;
+localparam int LoopCycles = 188;
 localparam int LoopHeld = 12;
-localparam int LoopCalendarLag = 8;
+localparam int LoopCalendarLag = 20;
 localparam int LoopCalendarLoss = 12;
 
 // C2C: 189 beats in the loop as built plus 8 held past the gate

@@ -38,7 +38,7 @@ module azd_fc (
   localparam integer PROTO_W = 12;
   localparam integer TMO_W = 16;
   // the doorbell buffer thresholds are fixed, they hold for every unacknowledged limit
-  localparam [PROTO_W-1:0] MSG_XOFF = 12'd224;
+  localparam [PROTO_W-1:0] MSG_XOFF = 12'd212;
   localparam [PROTO_W-1:0] MSG_XON = 12'd160;
 
   input wire clk;

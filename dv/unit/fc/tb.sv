@@ -79,7 +79,7 @@ module tb;
     end
     if (req_words >= proto_xoff) m_req_off = 1;
     else if (req_words < proto_xon) m_req_off = 0;
-    if (msg_words >= 224) m_msg_off = 1;
+    if (msg_words >= 212) m_msg_off = 1;
     else if (msg_words < 160) m_msg_off = 0;
     for (int b = 0; b < 2; b++) begin
       e = 0;
@@ -108,7 +108,7 @@ module tb;
       for (int c = 0; c < 64; c++)
       ch_rows[10*c+:10] = ($urandom_range(0, 3) == 0) ? share + $urandom_range(0, 1) : $urandom;
       req_words = $urandom_range(0, 3100);
-      msg_words = $urandom_range(0, 160);
+      msg_words = $urandom_range(0, 300);
       repeat (3) @(negedge clk);
       check_tx();
     end
