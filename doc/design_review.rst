@@ -93,8 +93,8 @@ A covering test marked as not yet written is in the plan of
        longer than the pool.
      - overflow
      - Two bits per FC_CLK period, and C2C thresholds from their own loop
-       as built: 384 cycles with the measured out-of-band part, so 200 rows
-       of headroom and POOL_THRESH.XOFF 312.
+       as built: 377 cycles with the measured out-of-band part, so 197 rows
+       of headroom and POOL_THRESH.XOFF 315.
      - oob_fc bench (oob_loop, the out-of-band part measured),
        top_c2c_fc_loop, top_c2c_sink_stall
    * - R10

@@ -21,7 +21,7 @@ Receive buffers
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
 slice pool, D2D        512          rows   200        312        256
-slice pool, C2C        512          rows   200        312        256
+slice pool, C2C        512          rows   197        315        256
 AXI request buffer     8192         words  3200 min   4064       3584
 doorbell buffer        512          words  287 max    224        160
 AXI response buffer    3072         words  reserved   none       none
@@ -158,31 +158,36 @@ The C2C thresholds come from the loop as built. The out-of-band part, from a
 change of the states offered to ``azd_oob_fc_tx`` to the good round that
 carries it reaching the far core, is measured by the ``oob_fc`` bench
 (``oob_loop`` and ``oob_loop_b``, 40 random changes each with ``fc_clk``
-drifting by up to 3000 ppm). Its worst case was 300 cycles, and no other seed
-of the loop test (11 to 14) exceeded it. The other steps are the pipeline
-figures of :doc:`pipeline`, with the 11 cycles by which the forward path
-exceeds its budget.
+drifting by up to 3000 ppm). Its worst case over seeds 2, 3, 11 to 14, 21
+and 22 of the loop test was 293 cycles (seed 12). The other steps are the
+pipeline figures of :doc:`pipeline`, with the 11 cycles by which the forward
+path exceeds its budget.
 
 ==========================================================  =======
 Step                                                        Cycles
 ==========================================================  =======
 pool count updated and compared                             3
-out-of-band part, measured worst case                       300
+out-of-band part, measured worst case                       293
 calendar entry to ``fc_xon`` and sampled by the scheduler   3
 stamp for beats past the gate                               4
 stamp to CRC24 check, 8-lane map, as built                  69
 commit and pool write                                       5
-total, against a budget of 380                              384
+total, against a budget of 380                              377
 ==========================================================  =======
 
 The out-of-band part holds up to 3 ``fc_clk`` periods for the states to
 reach the transmitter through their synchronizers, up to one round of
 waiting for the next round start, the round itself, and the check and
-crossing on the far side. At one beat per two cycles the loop brings 192
-beats, and with ``H`` the headroom is 200 rows, so POOL_THRESH.XOFF is 312.
-The loop is 4 cycles over its budget. A good round waits one ``fc_clk``
-period in the same queue as a failed round before it enters the result
-handshake. A shorter path that let it enter at once delayed a following
+crossing on the far side. The first pair of a round leaves on the edge that
+takes its snapshot, and the receiver queues the result of a round in the
+period after its last pair, so a good round enters the result handshake two
+``fc_rx_clk`` periods after the edge that ends it. At one beat per two cycles
+the loop brings 189 beats, and with ``H`` the headroom is 197 rows, so
+POOL_THRESH.XOFF is 315.
+
+A good round waits one ``fc_clk`` period in the same queue as a failed round
+before it enters the result handshake, so a failure in the next period goes
+with it. A shorter path that let it enter at once delayed a following
 failure past the XOFF bound of the top-level out-of-band fault tests.
 
 The ``top_c2c_fc_loop`` test measures the loop at the top level. Slice 0 of
@@ -265,8 +270,8 @@ receive errors. A stalled channel therefore holds at most
 ``SHARE_LIMIT <= 312 - 200 - 1 = 111``. The reset value of 24 leaves room for
 four stalled channels in one slice (``4 x 24 + 200 = 296``) before the slice
 turns XOFF, so the other channels of a slice keep flowing while a few of its
-sinks are stalled, before and after a replay. In C2C the headroom is 200 rows
-and the bound is ``24 + 200 = 224`` against 312. The limit is a fairness
+sinks are stalled, before and after a replay. In C2C the headroom is 197 rows
+and the bound is ``24 + 197 = 221`` against 315. The limit is a fairness
 measure, and the pool threshold alone guarantees that no pool overflows.
 
 Commit guard
