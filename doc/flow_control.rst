@@ -20,10 +20,10 @@ Receive buffers
 =====================  ===========  =====  =========  =========  =========
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
-slice pool, D2D        512          rows   200        312        256
+slice pool, D2D        512          rows   212        300        256
 slice pool, C2C        512          rows   197        315        256
 AXI request buffer     8192         words  3200 min   4064       3584
-doorbell buffer        512          words  287 max    224        160
+doorbell buffer        512          words  299 max    212        160
 AXI response buffer    3072         words  reserved   none       none
 =====================  ===========  =====  =========  =========  =========
 
@@ -102,17 +102,23 @@ D2D loop
 The loop as built is measured by ``make test`` (``top_fc_loop``): slice 0 of
 side b fills with every sink stalled while side a sends to slice 0 alone,
 with 32 blocks of skew in both directions, the 16-lane map and the reset
-configuration. The test prints each path and fails when the loop exceeds the
-figures that the thresholds below are derived from.
+configuration. The calendar path ``L`` is taken for every channel of the
+slice, and the last channel to see XOFF is judged, because the chunks of one
+round carry the channels of a slice up to one round apart. The test prints
+each path and fails when the loop exceeds the figures that the thresholds
+below are derived from.
 
 =======================================================  ========  ============
 Path                                                     Measured  Used
 =======================================================  ========  ============
-``L``, commit to the far scheduler's XOFF                84
+``L``, commit to the far scheduler's XOFF, channel 0     84
+``L``, the same for the last channel of the slice        not run
 ``F``, beat numbered to its commit at the far side       88
 ``A``, commit to the acknowledge at the far transmitter  79 to 86
-``T = F + L``, the loop                                  172       176
-``Δ = L - A``, with the shortest ``A``                   5         8
+``T = F + L``, the loop, channel 0                       172       176
+``T``, the loop of the last channel                      not run   188
+``Δ = L - A``, channel 0, with the shortest ``A``        5         8
+``Δ``, the last channel                                  not run   20
 ``H``, gate closed to the last row, beyond ``F``         11        12
 ``C``, one calendar round                                          12
 beats numbered and not acknowledged, at most             158       ``U`` = 160
@@ -124,31 +130,35 @@ of a channel (four beats) leave the packer after the scheduler samples XOFF,
 and the scheduler and packer hold up to four beats more, which the measured
 figure exceeds by the pacing stalls of the lanes. ``C`` is a round of five
 control words at most 33 words apart, 11 beats plus pacing stalls. The used
-figures round the measured ones up.
+figures round the measured ones up. The last channel of a slice can see a
+new state up to one round ``C`` after channel 0, so its used ``T`` and ``Δ``
+are those of channel 0 plus 12. The measured figures are those of the run
+that judged channel 0 alone, and ``top_fc_loop`` has not been run since it
+judges the last channel.
 
-With the reset ``U = 160`` the headroom is ``12 + 12 + max(176, 160 + 8) =
-200`` beats.
+With the reset ``U = 160`` the headroom is ``12 + 12 + max(188, 160 + 20)
+= 212`` beats.
 
 Thresholds
 ~~~~~~~~~~
 
-Every D2D reset threshold follows from the headroom ``200``:
+Every D2D reset threshold follows from the headroom ``212``:
 
 * a slice pool takes at most one row per beat, so POOL_THRESH.XOFF is
-  ``512 - 200 = 312`` rows. POOL_THRESH.XON is 256 rows, above the loop
-  of 176 rows that the egress can drain while a new XON travels, so the pool
+  ``512 - 212 = 300`` rows. POOL_THRESH.XON is 256 rows, above the loop
+  of 188 rows that the egress can drain while a new XON travels, so the pool
   does not run dry at the return to XON.
 * the AXI request buffer takes up to 16 words per beat and needs
-  ``16 x 200 = 3200`` words of headroom, so its XOFF may be as high as
-  ``8192 - 3200 = 4992``. PROTO_THRESH has 12-bit fields and the buffer's
+  ``16 x 212 = 3392`` words of headroom, so its XOFF may be as high as
+  ``8192 - 3392 = 4800``. PROTO_THRESH has 12-bit fields and the buffer's
   amount is held at 4095 above that, so the reset XOFF is 4064 and XON 3584.
 * a beat holds at most one doorbell. The doorbell thresholds are fixed and
-  hold for every ``U`` up to 255: ``512 - (12 + 12 + 255 + 8) = 225``, so
-  XOFF is 224 words and XON 160.
+  hold for every ``U`` up to 255: ``512 - (12 + 12 + 255 + 20) = 213``, so
+  XOFF is 212 words and XON 160.
 
 When RETRY.UNACK_LIMIT is changed, the pool and AXI request thresholds must
-follow: POOL_THRESH.XOFF is ``512 - (24 + max(176, U + 8))`` rows and
-PROTO_THRESH.XOFF at most ``8192 - 16 x (24 + max(176, U + 8))`` words,
+follow: POOL_THRESH.XOFF is ``512 - (24 + max(188, U + 20))`` rows and
+PROTO_THRESH.XOFF at most ``8192 - 16 x (24 + max(188, U + 20))`` words,
 within its 12-bit field.
 
 C2C loop
@@ -185,7 +195,7 @@ period after its last pair, so a good round enters the result handshake two
 the loop brings 189 beats, and with ``H`` the headroom is 197 rows, so
 POOL_THRESH.XOFF is 315.
 
-A good round waits one ``fc_clk`` period in the same queue as a failed round
+A good round waits one ``fc_rx_clk`` period in the same queue as a failed round
 before it enters the result handshake, so a failure in the next period goes
 with it. A shorter path that let it enter at once delayed a following
 failure past the XOFF bound of the top-level out-of-band fault tests.
@@ -194,7 +204,9 @@ The ``top_c2c_fc_loop`` test measures the loop at the top level. Slice 0 of
 side b fills with its sinks stalled while side a sends 1518-byte packets to
 that slice alone, four times in one run so that the XOFF meets the round at
 different points. The test fails when the loop exceeds 380 cycles or the
-rows gained after the threshold exceed the headroom.
+rows gained after the threshold exceed the headroom. The figures above
+come from the unit bench, and the top-level tests have not been run with this
+out-of-band path.
 
 The ``top_c2c_sink_stall`` test checks the result under mixed traffic: with
 every sink of one side stalled under uniform 64 to 1518-byte traffic on all
@@ -266,9 +278,9 @@ a third of SHARE_LIMIT.
 The channel's own XOFF travels the same loop as the pool's, so after it
 passes its limit a channel gains at most the headroom, with or without
 receive errors. A stalled channel therefore holds at most
-``SHARE_LIMIT + 200`` rows in D2D, and it stays below POOL_THRESH.XOFF when
-``SHARE_LIMIT <= 312 - 200 - 1 = 111``. The reset value of 24 leaves room for
-four stalled channels in one slice (``4 x 24 + 200 = 296``) before the slice
+``SHARE_LIMIT + 212`` rows in D2D, and it stays below POOL_THRESH.XOFF when
+``SHARE_LIMIT <= 300 - 212 - 1 = 87``. The reset value of 24 leaves room for
+three stalled channels in one slice (``3 x 24 + 212 = 284``) before the slice
 turns XOFF, so the other channels of a slice keep flowing while a few of its
 sinks are stalled, before and after a replay. In C2C the headroom is 197 rows
 and the bound is ``24 + 197 = 221`` against 315. The limit is a fairness

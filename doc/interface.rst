@@ -559,7 +559,7 @@ RETRY_TIMEOUT       15:0     512          cycles before a retry request is
                                           repeated
 ACK_TIMEOUT         15:0     1024         cycles without acknowledge progress
                                           before a replay from the oldest beat
-POOL_THRESH.XOFF    9:0      312 / 315    rows held at which a slice goes XOFF
+POOL_THRESH.XOFF    9:0      300 / 315    rows held at which a slice goes XOFF
 POOL_THRESH.XON     25:16    256 / 256    rows held below which it returns XON
 SHARE_LIMIT         9:0      24           row references one channel may hold
                                           in its slice pool
