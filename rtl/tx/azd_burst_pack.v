@@ -68,7 +68,9 @@ module azd_burst_pack (
   // placeholder fields of a control word: kind, EOP_Format, channel
   localparam integer CW_W = 3 + 4 + AZD_CH_W;
   localparam [CW_W-1:0] IDLE_CW = {AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}}};
-  localparam [CW_W-1:0] MSG_CLOSE_CW = {AZD_CW_IDLE, 4'b1000, {AZD_CH_W{1'b0}}};
+  localparam [3:0] MSG_EOPF = 4'b1000;
+  localparam [AZD_WORD_W-1:0] IDLE_WORD = {AZD_CW_IDLE, {(AZD_WORD_W - 3) {1'b0}}};
+  localparam integer CW_BURST_BIT = AZD_CW_KIND_HI - 1;
 
   input wire clk;
   input wire rst_n;
@@ -495,10 +497,9 @@ module azd_burst_pack (
   // packing buffer is the rest from the base row
   reg [ROW_W-1:0] pk_head_row_q;
   reg [ROW_W-1:0] pk_base_row_q;
-  // data words are stored whole, control words as their placeholder fields
+  // a control word is stored in the data flops as its placeholder, every other field zero
   reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
   reg [RING_WORDS-1:0] pk_ring_ctl_q;
-  reg [CW_W-1:0] pk_ring_cw_q[0:RING_WORDS-1];
   reg [TAG_W-1:0] pk_ring_tag_q[0:RING_WORDS-1];
 
   always @(posedge clk or negedge rst_n) begin
@@ -575,23 +576,21 @@ module azd_burst_pack (
           end
         end
 
-        always @(posedge clk) begin
-          if (d0 || d1)
-            pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
-                pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
-        end
-
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
+            pk_ring_q[W] <= IDLE_WORD;
             pk_ring_ctl_q[W] <= 1'b1;
-            pk_ring_cw_q[W]  <= IDLE_CW;
             pk_ring_tag_q[W] <= TAG_NONE;
           end else if (d0 || d1) begin
+            pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
+                pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
             pk_ring_ctl_q[W] <= 1'b0;
             pk_ring_tag_q[W] <= md[1][gw] ? pa_tag_q[1] : pa_tag_q[0];
           end else if (cw) begin
+            pk_ring_q[W] <= ctrl_word(
+                cw_fields[CW_W-1-:3], cw_fields[AZD_CH_W+:4], cw_fields[AZD_CH_W-1:0]
+            );
             pk_ring_ctl_q[W] <= 1'b1;
-            pk_ring_cw_q[W]  <= cw_fields;
             pk_ring_tag_q[W] <= {1'b0, cw_full};
           end
         end
@@ -602,20 +601,17 @@ module azd_burst_pack (
   // head row of the ring
   reg [AZD_BEAT_W-1:0] hd_word;
   reg [AZD_BEAT_WORDS-1:0] hd_ctl;
-  reg [AZD_BEAT_WORDS*CW_W-1:0] hd_cw;
   reg [AZD_BEAT_WORDS*TAG_W-1:0] hd_tag;
   integer r;
   always @* begin
     hd_word = {AZD_BEAT_W{1'b0}};
     hd_ctl  = {AZD_BEAT_WORDS{1'b0}};
-    hd_cw   = {(AZD_BEAT_WORDS * CW_W) {1'b0}};
     hd_tag  = {(AZD_BEAT_WORDS * TAG_W) {1'b0}};
     for (r = 0; r < RING_ROWS; r = r + 1) begin
       if (pk_head_row_q == r[ROW_W-1:0]) begin
         for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
           hd_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[r*AZD_BEAT_WORDS+i];
           hd_ctl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
-          hd_cw[i*CW_W+:CW_W] = pk_ring_cw_q[r*AZD_BEAT_WORDS+i];
           hd_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
         end
       end
@@ -648,7 +644,7 @@ module azd_burst_pack (
   integer j;
   always @* begin
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
-    mm_burst[i] = hd_ctl[i] && (hd_cw[i*CW_W+CW_W-1-:2] == 2'b11);
+    mm_burst[i] = hd_ctl[i] && hd_word[i*AZD_WORD_W+CW_BURST_BIT];
 
     // a burst control word may always open a burst; an idle word only BurstShort after the
     // last one
@@ -678,42 +674,64 @@ module azd_burst_pack (
   assign mm_insert = (mm_phase_q == 2'd0) && pk_msg_v_q && pk_msg_xon_q && mm_any;
   wire [AZD_POS_W-1:0] mm_p = (mm_phase_q == 2'd0) ? mm_pos : mm_pos_q;
 
+  // word positions of the message burst: its control word, the message, the closing word;
+  // the last two carry into the next beat from the end of a beat
+  wire [AZD_BEAT_WORDS-1:0] mm_at = {{(AZD_BEAT_WORDS - 1) {1'b0}}, 1'b1} << mm_p;
+  wire [2*AZD_BEAT_WORDS-1:0] mm_at1 = {{AZD_BEAT_WORDS{1'b0}}, mm_at} << 1;
+  wire [2*AZD_BEAT_WORDS-1:0] mm_at2 = {{AZD_BEAT_WORDS{1'b0}}, mm_at} << 2;
+  reg [AZD_BEAT_WORDS-1:0] mm_from;
+  reg [AZD_BEAT_WORDS-1:0] mm_cw;
+  reg [AZD_BEAT_WORDS-1:0] mm_msg;
+  reg [AZD_BEAT_WORDS-1:0] mm_close;
+  always @* begin
+    mm_from[0] = mm_at[0];
+    for (i = 1; i < AZD_BEAT_WORDS; i = i + 1) mm_from[i] = mm_from[i-1] | mm_at[i];
+    if (mm_phase_q == 2'd0) begin
+      mm_cw    = mm_at;
+      mm_msg   = mm_at1[AZD_BEAT_WORDS-1:0];
+      mm_close = mm_at2[AZD_BEAT_WORDS-1:0];
+    end else if (mm_phase_q == 2'd1) begin
+      mm_cw    = {AZD_BEAT_WORDS{1'b0}};
+      mm_msg   = mm_at1[2*AZD_BEAT_WORDS-1:AZD_BEAT_WORDS];
+      mm_close = mm_at2[2*AZD_BEAT_WORDS-1:AZD_BEAT_WORDS];
+    end else begin
+      mm_cw    = {AZD_BEAT_WORDS{1'b0}};
+      mm_msg   = {AZD_BEAT_WORDS{1'b0}};
+      mm_close = {AZD_BEAT_WORDS{1'b0}};
+    end
+  end
+
   // merged beat
+  wire mm_rest = (mm_phase_q != 2'd0) && (mm_phase_q == mm_span_q);
   reg [AZD_BEAT_W-1:0] mo_word;
   reg [AZD_BEAT_WORDS-1:0] mo_ctl;
-  reg [AZD_BEAT_WORDS*CW_W-1:0] mo_cw;
   reg [AZD_BEAT_WORDS*TAG_W-1:0] mo_tag;
-  reg [6:0] mm_k;
+  reg [AZD_WORD_W-1:0] mm_word;
   always @* begin
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      mm_k = {1'b0, mm_phase_q, 4'd0} + i[6:0] - {3'd0, mm_p};
       mo_word[i*AZD_WORD_W+:AZD_WORD_W] = hd_word[i*AZD_WORD_W+:AZD_WORD_W];
       mo_ctl[i] = hd_ctl[i];
-      mo_cw[i*CW_W+:CW_W] = hd_cw[i*CW_W+:CW_W];
       mo_tag[i*TAG_W+:TAG_W] = hd_tag[i*TAG_W+:TAG_W];
-      if ((mm_phase_q != 2'd0) && (mm_phase_q == mm_span_q) && (i >= mm_p)) begin
+
+      // the message opens in place of the row word, taking over what that word closed
+      mm_word = ctrl_word(AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}});
+      if (mm_cw[i])
+        mm_word = ctrl_word(
+          AZD_CW_BURST_SOP, hd_word[i*AZD_WORD_W+AZD_CW_EOPF_LO+:4], AZD_CH_MSG[AZD_CH_W-1:0]
+        );
+      if (mm_close[i]) mm_word = ctrl_word(AZD_CW_IDLE, MSG_EOPF, {AZD_CH_W{1'b0}});
+      if (mm_msg[i]) mm_word = pk_msg_q;
+
+      if (mm_rest && mm_from[i]) begin
         // the rest of the held row; its first control word now closes nothing
-        if (i[AZD_POS_W-1:0] == mm_p) begin
-          mo_cw[i*CW_W+AZD_CH_W+:4] = AZD_EOPF_NONE;
+        if (mm_at[i]) begin
+          mo_word[i*AZD_WORD_W+AZD_CW_EOPF_LO+:4] = AZD_EOPF_NONE;
           mo_tag[i*TAG_W+:TAG_W] = mm_burst[i] ? TAG_FULL : TAG_NONE;
         end
-      end else if ((mm_phase_q != 2'd0) || (mm_insert && (i >= mm_p))) begin
-        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_msg_q;
-        mo_ctl[i] = mm_k != 7'd1;
-        mo_tag[i*TAG_W+:TAG_W] = TAG_NONE;
-        mo_cw[i*CW_W+:CW_W] = IDLE_CW;
-        if (mm_k == 7'd0) begin
-          // the message opens in place of the row word, taking over what that word closed
-          mo_cw[i*CW_W+:CW_W] = {
-            AZD_CW_BURST_SOP, hd_cw[i*CW_W+AZD_CH_W+:4], AZD_CH_MSG[AZD_CH_W-1:0]
-          };
-          mo_tag[i*TAG_W+:TAG_W] = TAG_FULL;
-        end else if (mm_k == 7'd1) begin
-          mo_tag[i*TAG_W+:TAG_W] = TAG_MSG;
-        end else if (mm_k == 7'd2) begin
-          mo_cw[i*CW_W+:CW_W] = MSG_CLOSE_CW;
-          mo_tag[i*TAG_W+:TAG_W] = TAG_FULL;
-        end
+      end else if ((mm_phase_q != 2'd0) || (mm_insert && mm_from[i])) begin
+        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = mm_word;
+        mo_ctl[i] = !mm_msg[i];
+        mo_tag[i*TAG_W+:TAG_W] = mm_msg[i] ? TAG_MSG : ((mm_cw[i] || mm_close[i]) ? TAG_FULL : TAG_NONE);
       end
     end
   end
@@ -749,7 +767,7 @@ module azd_burst_pack (
   always @* begin
     mm_gap_d = mm_gap_sum[POS_W] ? GAP_MAX[POS_W-1:0] : mm_gap_sum[POS_W-1:0];
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
-    if (mo_ctl[i] && (mo_cw[i*CW_W+CW_W-1-:2] == 2'b11))
+    if (mo_ctl[i] && mo_word[i*AZD_WORD_W+CW_BURST_BIT])
       mm_gap_d = AZD_BEAT_WORDS[POS_W-1:0] - 1'b1 - i[POS_W-1:0];
   end
 
@@ -759,16 +777,9 @@ module azd_burst_pack (
   end
 
   // packer output
-  reg [AZD_BEAT_W-1:0] pk_out_data;
+  wire [AZD_BEAT_W-1:0] pk_out_data = mo_word;
   wire [AZD_BEAT_WORDS-1:0] pk_out_ctrl = mo_ctl;
   wire [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag = mo_tag;
-  always @* begin
-    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = mo_ctl[i] ?
-          ctrl_word(mo_cw[i*CW_W+CW_W-1-:3], mo_cw[i*CW_W+AZD_CH_W+:4], mo_cw[i*CW_W+:AZD_CH_W]) :
-          mo_word[i*AZD_WORD_W+:AZD_WORD_W];
-    end
-  end
 
   // words of one source in a beat, summed as a tree
   function [NW_W-1:0] tag_count;
