@@ -45,6 +45,9 @@ module azd_burst_pack (
   localparam [POS_W-1:0] BEAT2_P = 2 * BEAT_P;
   localparam [POS_W-1:0] BUF_LAST_P = BUF_LAST[POS_W-1:0];
   localparam [POS_W-1:0] BS_DEF = AZD_BURST_SHORT_DEFAULT[POS_W-1:0];
+  localparam integer ROT_SEL = 4;
+  localparam [ROT_SEL-1:0] ROT_NONE = 4'b0001;
+  localparam [RING_ROWS-1:0] HEAD_FIRST = 4'b0001;
 
   // chunk description fields
   localparam integer M_WORDS_LO = 0;
@@ -396,7 +399,8 @@ module azd_burst_pack (
   reg [CW_W-1:0] pa_cw_q[0:1];
   reg [3:0] pa_ceopf_q[0:1];
   reg [TAG_W-1:0] pa_tag_q[0:1];
-  reg [AZD_POS_W-1:0] pa_rot_q[0:ENGINES-1];
+  reg [ROT_SEL-1:0] pa_rot_lo_q[0:ENGINES-1];
+  reg [ROT_SEL-1:0] pa_rot_hi_q[0:ENGINES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -420,7 +424,8 @@ module azd_burst_pack (
         pa_cw_q[i]    <= IDLE_CW;
         pa_ceopf_q[i] <= AZD_EOPF_NONE;
         pa_tag_q[i]   <= TAG_NONE;
-        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
+        pa_rot_lo_q[i] <= ROT_NONE;
+        pa_rot_hi_q[i] <= ROT_NONE;
       end
     end else begin
       pk_fill_q <= f2;
@@ -450,8 +455,13 @@ module azd_burst_pack (
       pa_tag_q[0] <= a_tag;
       pa_tag_q[1] <= b_tag;
       for (i = 0; i < ENGINES; i = i + 1) begin
-        if (b_place && (b_path == i[0])) pa_rot_q[i] <= b_rot;
-        else pa_rot_q[i] <= a_rot;
+        if (b_place && (b_path == i[0])) begin
+          pa_rot_lo_q[i] <= ROT_NONE << b_rot[1:0];
+          pa_rot_hi_q[i] <= ROT_NONE << b_rot[3:2];
+        end else begin
+          pa_rot_lo_q[i] <= ROT_NONE << a_rot[1:0];
+          pa_rot_hi_q[i] <= ROT_NONE << a_rot[3:2];
+        end
       end
     end
   end
@@ -462,19 +472,27 @@ module azd_burst_pack (
     else pk_ck_pop <= {1'b0, pk_pop[1], 1'b0, pk_pop[0]};
   end
 
-  // rotation: word j of a path is chunk word (j + rot) mod 16, in four shift stages
+  // rotation: word j of a path is chunk word (j + rot) mod 16, in two four-way stages; their
+  // selects are registered one-hot, so that each stage maps to a plain and-or
   wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
-      wire [AZD_BEAT_W-1:0] st0 = pk_head_data[ge];
-      wire [AZD_BEAT_W-1:0] st1 = pa_rot_q[ge][0] ? {st0[AZD_WORD_W-1:0], st0[AZD_BEAT_W-1:AZD_WORD_W]} : st0;
-      wire [AZD_BEAT_W-1:0] st2 = pa_rot_q[ge][1] ?
-          {st1[2*AZD_WORD_W-1:0], st1[AZD_BEAT_W-1:2*AZD_WORD_W]} : st1;
-      wire [AZD_BEAT_W-1:0] st3 = pa_rot_q[ge][2] ?
-          {st2[4*AZD_WORD_W-1:0], st2[AZD_BEAT_W-1:4*AZD_WORD_W]} : st2;
-      wire [AZD_BEAT_W-1:0] st4 = pa_rot_q[ge][3] ?
-          {st3[8*AZD_WORD_W-1:0], st3[AZD_BEAT_W-1:8*AZD_WORD_W]} : st3;
-      assign pk_path_data[ge] = st4;
+      wire [2*AZD_BEAT_W-1:0] st0 = {2{pk_head_data[ge]}};
+      reg [AZD_BEAT_W-1:0] st1;
+      reg [AZD_BEAT_W-1:0] st2;
+      wire [2*AZD_BEAT_W-1:0] st1x = {2{st1}};
+      integer k;
+      always @* begin
+        st1 = {AZD_BEAT_W{1'b0}};
+        for (k = 0; k < ROT_SEL; k = k + 1)
+        st1 = st1 | ({AZD_BEAT_W{pa_rot_lo_q[ge][k]}} & st0[k*AZD_WORD_W+:AZD_BEAT_W]);
+      end
+      always @* begin
+        st2 = {AZD_BEAT_W{1'b0}};
+        for (k = 0; k < ROT_SEL; k = k + 1)
+        st2 = st2 | ({AZD_BEAT_W{pa_rot_hi_q[ge][k]}} & st1x[ROT_SEL*k*AZD_WORD_W+:AZD_BEAT_W]);
+      end
+      assign pk_path_data[ge] = st2;
     end
   endgenerate
 
@@ -495,7 +513,7 @@ module azd_burst_pack (
 
   // ring of four beat rows: the head row is the output, emitted rows follow it, and the
   // packing buffer is the rest from the base row
-  reg [ROW_W-1:0] pk_head_row_q;
+  reg [RING_ROWS-1:0] pk_head_q;
   reg [ROW_W-1:0] pk_base_row_q;
   // a control word is stored in the data flops as its placeholder, every other field zero
   reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
@@ -504,10 +522,10 @@ module azd_burst_pack (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_head_row_q <= {ROW_W{1'b0}};
+      pk_head_q <= HEAD_FIRST;
       pk_base_row_q <= {{(ROW_W - 1) {1'b0}}, 1'b1};
     end else begin
-      if (pk_ring_adv) pk_head_row_q <= pk_head_row_q + 1'b1;
+      if (pk_ring_adv) pk_head_q <= {pk_head_q[RING_ROWS-2:0], pk_head_q[RING_ROWS-1]};
       if (pk_emit_q) pk_base_row_q <= pk_base_row_q + 1'b1;
     end
   end
@@ -518,7 +536,7 @@ module azd_burst_pack (
     for (gr = 0; gr < RING_ROWS; gr = gr + 1) begin : g_row
       // buffer row of this ring row, three when it holds an emitted beat
       wire [ROW_W-1:0] rel = gr[ROW_W-1:0] - pk_base_row_q;
-      wire consume = pk_ring_adv && (pk_head_row_q == gr[ROW_W-1:0]);
+      wire consume = pk_ring_adv && pk_head_q[gr];
       reg [AZD_BEAT_WORDS-1:0] md[0:1];
       reg [AZD_BEAT_WORDS-1:0] mc[0:1];
       reg [AZD_BEAT_WORDS-1:0] mx[0:1];
@@ -608,12 +626,12 @@ module azd_burst_pack (
     hd_ctl  = {AZD_BEAT_WORDS{1'b0}};
     hd_tag  = {(AZD_BEAT_WORDS * TAG_W) {1'b0}};
     for (r = 0; r < RING_ROWS; r = r + 1) begin
-      if (pk_head_row_q == r[ROW_W-1:0]) begin
-        for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-          hd_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[r*AZD_BEAT_WORDS+i];
-          hd_ctl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
-          hd_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
-        end
+      for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+        hd_word[i*AZD_WORD_W+:AZD_WORD_W] = hd_word[i*AZD_WORD_W+:AZD_WORD_W] |
+            ({AZD_WORD_W{pk_head_q[r]}} & pk_ring_q[r*AZD_BEAT_WORDS+i]);
+        hd_ctl[i] = hd_ctl[i] | (pk_head_q[r] & pk_ring_ctl_q[r*AZD_BEAT_WORDS+i]);
+        hd_tag[i*TAG_W+:TAG_W] = hd_tag[i*TAG_W+:TAG_W] |
+            ({TAG_W{pk_head_q[r]}} & pk_ring_tag_q[r*AZD_BEAT_WORDS+i]);
       end
     end
   end
