@@ -246,9 +246,9 @@ A covering test marked as not yet written is in the plan of
        source words at any position, which built a full crossbar of 157,000
        cells in standalone synthesis.
      - area
-     - Each engine's chunk is rotated once by its destination position in a
-       four-stage shifter and written into a ring of four beat rows by word
-       enables. The chunk queues read one chunk per engine and cycle, so
+     - Each engine's chunk is rotated once by its destination position in
+       two four-way stages with one-hot selects and written into a ring of
+       four beat rows by word enables. The chunk queues read one chunk per engine and cycle, so
        their data sits in register-file macros.
      - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
        top_rate_64, top_three_commits
