@@ -23,7 +23,12 @@ module azd_burst_pack_chk #(
     input logic [5:0] burst_short,
     input logic mg_valid,
     input logic mg_ready,
-    input logic [63:0] mg_data
+    input logic [63:0] mg_data,
+    input logic [3:0] head_row,
+    input logic [3:0] rot_lo0,
+    input logic [3:0] rot_hi0,
+    input logic [3:0] rot_lo1,
+    input logic [3:0] rot_hi1
 );
 
   bit reset_seen;
@@ -57,6 +62,12 @@ module azd_burst_pack_chk #(
   assert property (out_cnt == 2'd1 || out_cnt == 2'd2);
   a_beat_stable :
   assert property (!adv |=> $stable(beat_data) && $stable(beat_ctrl) && $stable(beat_empty));
+
+  // the head row and the rotation selects are one-hot, since the and-or multiplexers rely on it
+  a_head_onehot :
+  assert property ($onehot(head_row));
+  a_rot_onehot :
+  assert property ($onehot(rot_lo0) && $onehot(rot_hi0) && $onehot(rot_lo1) && $onehot(rot_hi1));
 
   // at most two burst control words in a beat
   function automatic int bursts_in(logic [1023:0] data, logic [15:0] ctrl);
@@ -130,5 +141,10 @@ bind azd_burst_pack azd_burst_pack_chk #(
     .burst_short(pk_bs_q),
     .mg_valid(mg_tx_valid),
     .mg_ready(pk_mg_ready),
-    .mg_data(mg_tx_data)
+    .mg_data(mg_tx_data),
+    .head_row(pk_head_q),
+    .rot_lo0(pa_rot_lo_q[0]),
+    .rot_hi0(pa_rot_hi_q[0]),
+    .rot_lo1(pa_rot_lo_q[1]),
+    .rot_hi1(pa_rot_hi_q[1])
 );
