@@ -472,8 +472,8 @@ module azd_burst_pack (
     else pk_ck_pop <= {1'b0, pk_pop[1], 1'b0, pk_pop[0]};
   end
 
-  // rotation: word j of a path is chunk word (j + rot) mod 16, in two four-way stages; their
-  // selects are registered one-hot, so that each stage maps to a plain and-or
+  // rotation: word j of a path is chunk word (j + rot) mod 16, in two four-way stages. Their
+  // selects are registered one-hot, so that each stage maps to a plain and-or.
   wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
@@ -692,8 +692,8 @@ module azd_burst_pack (
   assign mm_insert = (mm_phase_q == 2'd0) && pk_msg_v_q && pk_msg_xon_q && mm_any;
   wire [AZD_POS_W-1:0] mm_p = (mm_phase_q == 2'd0) ? mm_pos : mm_pos_q;
 
-  // word positions of the message burst: its control word, the message, the closing word;
-  // the last two carry into the next beat from the end of a beat
+  // positions of the message burst word, the message and the closing word. The last two
+  // carry into the next beat when the burst word is near the end of a beat.
   wire [AZD_BEAT_WORDS-1:0] mm_at = {{(AZD_BEAT_WORDS - 1) {1'b0}}, 1'b1} << mm_p;
   wire [2*AZD_BEAT_WORDS-1:0] mm_at1 = {{AZD_BEAT_WORDS{1'b0}}, mm_at} << 1;
   wire [2*AZD_BEAT_WORDS-1:0] mm_at2 = {{AZD_BEAT_WORDS{1'b0}}, mm_at} << 2;
