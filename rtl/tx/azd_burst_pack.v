@@ -45,6 +45,9 @@ module azd_burst_pack (
   localparam [POS_W-1:0] BEAT2_P = 2 * BEAT_P;
   localparam [POS_W-1:0] BUF_LAST_P = BUF_LAST[POS_W-1:0];
   localparam [POS_W-1:0] BS_DEF = AZD_BURST_SHORT_DEFAULT[POS_W-1:0];
+  localparam integer ROT_SEL = 4;
+  localparam [ROT_SEL-1:0] ROT_NONE = 4'b0001;
+  localparam [RING_ROWS-1:0] HEAD_FIRST = 4'b0001;
 
   // chunk description fields
   localparam integer M_WORDS_LO = 0;
@@ -68,7 +71,9 @@ module azd_burst_pack (
   // placeholder fields of a control word: kind, EOP_Format, channel
   localparam integer CW_W = 3 + 4 + AZD_CH_W;
   localparam [CW_W-1:0] IDLE_CW = {AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}}};
-  localparam [CW_W-1:0] MSG_CLOSE_CW = {AZD_CW_IDLE, 4'b1000, {AZD_CH_W{1'b0}}};
+  localparam [3:0] MSG_EOPF = 4'b1000;
+  localparam [AZD_WORD_W-1:0] IDLE_WORD = {AZD_CW_IDLE, {(AZD_WORD_W - 3) {1'b0}}};
+  localparam integer CW_BURST_BIT = AZD_CW_KIND_HI - 1;
 
   input wire clk;
   input wire rst_n;
@@ -394,7 +399,8 @@ module azd_burst_pack (
   reg [CW_W-1:0] pa_cw_q[0:1];
   reg [3:0] pa_ceopf_q[0:1];
   reg [TAG_W-1:0] pa_tag_q[0:1];
-  reg [AZD_POS_W-1:0] pa_rot_q[0:ENGINES-1];
+  reg [ROT_SEL-1:0] pa_rot_lo_q[0:ENGINES-1];
+  reg [ROT_SEL-1:0] pa_rot_hi_q[0:ENGINES-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,7 +424,8 @@ module azd_burst_pack (
         pa_cw_q[i]    <= IDLE_CW;
         pa_ceopf_q[i] <= AZD_EOPF_NONE;
         pa_tag_q[i]   <= TAG_NONE;
-        pa_rot_q[i]   <= {AZD_POS_W{1'b0}};
+        pa_rot_lo_q[i] <= ROT_NONE;
+        pa_rot_hi_q[i] <= ROT_NONE;
       end
     end else begin
       pk_fill_q <= f2;
@@ -448,8 +455,13 @@ module azd_burst_pack (
       pa_tag_q[0] <= a_tag;
       pa_tag_q[1] <= b_tag;
       for (i = 0; i < ENGINES; i = i + 1) begin
-        if (b_place && (b_path == i[0])) pa_rot_q[i] <= b_rot;
-        else pa_rot_q[i] <= a_rot;
+        if (b_place && (b_path == i[0])) begin
+          pa_rot_lo_q[i] <= ROT_NONE << b_rot[1:0];
+          pa_rot_hi_q[i] <= ROT_NONE << b_rot[3:2];
+        end else begin
+          pa_rot_lo_q[i] <= ROT_NONE << a_rot[1:0];
+          pa_rot_hi_q[i] <= ROT_NONE << a_rot[3:2];
+        end
       end
     end
   end
@@ -460,19 +472,27 @@ module azd_burst_pack (
     else pk_ck_pop <= {1'b0, pk_pop[1], 1'b0, pk_pop[0]};
   end
 
-  // rotation: word j of a path is chunk word (j + rot) mod 16, in four shift stages
+  // rotation: word j of a path is chunk word (j + rot) mod 16, in two four-way stages. Their
+  // selects are registered one-hot, so that each stage maps to a plain and-or.
   wire [AZD_BEAT_W-1:0] pk_path_data[0:ENGINES-1];
   generate
     for (ge = 0; ge < ENGINES; ge = ge + 1) begin : g_rot
-      wire [AZD_BEAT_W-1:0] st0 = pk_head_data[ge];
-      wire [AZD_BEAT_W-1:0] st1 = pa_rot_q[ge][0] ? {st0[AZD_WORD_W-1:0], st0[AZD_BEAT_W-1:AZD_WORD_W]} : st0;
-      wire [AZD_BEAT_W-1:0] st2 = pa_rot_q[ge][1] ?
-          {st1[2*AZD_WORD_W-1:0], st1[AZD_BEAT_W-1:2*AZD_WORD_W]} : st1;
-      wire [AZD_BEAT_W-1:0] st3 = pa_rot_q[ge][2] ?
-          {st2[4*AZD_WORD_W-1:0], st2[AZD_BEAT_W-1:4*AZD_WORD_W]} : st2;
-      wire [AZD_BEAT_W-1:0] st4 = pa_rot_q[ge][3] ?
-          {st3[8*AZD_WORD_W-1:0], st3[AZD_BEAT_W-1:8*AZD_WORD_W]} : st3;
-      assign pk_path_data[ge] = st4;
+      wire [2*AZD_BEAT_W-1:0] st0 = {2{pk_head_data[ge]}};
+      reg [AZD_BEAT_W-1:0] st1;
+      reg [AZD_BEAT_W-1:0] st2;
+      wire [2*AZD_BEAT_W-1:0] st1x = {2{st1}};
+      integer k;
+      always @* begin
+        st1 = {AZD_BEAT_W{1'b0}};
+        for (k = 0; k < ROT_SEL; k = k + 1)
+        st1 = st1 | ({AZD_BEAT_W{pa_rot_lo_q[ge][k]}} & st0[k*AZD_WORD_W+:AZD_BEAT_W]);
+      end
+      always @* begin
+        st2 = {AZD_BEAT_W{1'b0}};
+        for (k = 0; k < ROT_SEL; k = k + 1)
+        st2 = st2 | ({AZD_BEAT_W{pa_rot_hi_q[ge][k]}} & st1x[ROT_SEL*k*AZD_WORD_W+:AZD_BEAT_W]);
+      end
+      assign pk_path_data[ge] = st2;
     end
   endgenerate
 
@@ -493,20 +513,19 @@ module azd_burst_pack (
 
   // ring of four beat rows: the head row is the output, emitted rows follow it, and the
   // packing buffer is the rest from the base row
-  reg [ROW_W-1:0] pk_head_row_q;
+  reg [RING_ROWS-1:0] pk_head_q;
   reg [ROW_W-1:0] pk_base_row_q;
-  // data words are stored whole, control words as their placeholder fields
+  // a control word is stored in the data flops as its placeholder, every other field zero
   reg [AZD_WORD_W-1:0] pk_ring_q[0:RING_WORDS-1];
   reg [RING_WORDS-1:0] pk_ring_ctl_q;
-  reg [CW_W-1:0] pk_ring_cw_q[0:RING_WORDS-1];
   reg [TAG_W-1:0] pk_ring_tag_q[0:RING_WORDS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pk_head_row_q <= {ROW_W{1'b0}};
+      pk_head_q <= HEAD_FIRST;
       pk_base_row_q <= {{(ROW_W - 1) {1'b0}}, 1'b1};
     end else begin
-      if (pk_ring_adv) pk_head_row_q <= pk_head_row_q + 1'b1;
+      if (pk_ring_adv) pk_head_q <= {pk_head_q[RING_ROWS-2:0], pk_head_q[RING_ROWS-1]};
       if (pk_emit_q) pk_base_row_q <= pk_base_row_q + 1'b1;
     end
   end
@@ -517,7 +536,7 @@ module azd_burst_pack (
     for (gr = 0; gr < RING_ROWS; gr = gr + 1) begin : g_row
       // buffer row of this ring row, three when it holds an emitted beat
       wire [ROW_W-1:0] rel = gr[ROW_W-1:0] - pk_base_row_q;
-      wire consume = pk_ring_adv && (pk_head_row_q == gr[ROW_W-1:0]);
+      wire consume = pk_ring_adv && pk_head_q[gr];
       reg [AZD_BEAT_WORDS-1:0] md[0:1];
       reg [AZD_BEAT_WORDS-1:0] mc[0:1];
       reg [AZD_BEAT_WORDS-1:0] mx[0:1];
@@ -575,23 +594,21 @@ module azd_burst_pack (
           end
         end
 
-        always @(posedge clk) begin
-          if (d0 || d1)
-            pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
-                pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
-        end
-
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
+            pk_ring_q[W] <= IDLE_WORD;
             pk_ring_ctl_q[W] <= 1'b1;
-            pk_ring_cw_q[W]  <= IDLE_CW;
             pk_ring_tag_q[W] <= TAG_NONE;
           end else if (d0 || d1) begin
+            pk_ring_q[W] <= d1 ? pk_path_data[1][gw*AZD_WORD_W+:AZD_WORD_W] :
+                pk_path_data[0][gw*AZD_WORD_W+:AZD_WORD_W];
             pk_ring_ctl_q[W] <= 1'b0;
             pk_ring_tag_q[W] <= md[1][gw] ? pa_tag_q[1] : pa_tag_q[0];
           end else if (cw) begin
+            pk_ring_q[W] <= ctrl_word(
+                cw_fields[CW_W-1-:3], cw_fields[AZD_CH_W+:4], cw_fields[AZD_CH_W-1:0]
+            );
             pk_ring_ctl_q[W] <= 1'b1;
-            pk_ring_cw_q[W]  <= cw_fields;
             pk_ring_tag_q[W] <= {1'b0, cw_full};
           end
         end
@@ -602,22 +619,19 @@ module azd_burst_pack (
   // head row of the ring
   reg [AZD_BEAT_W-1:0] hd_word;
   reg [AZD_BEAT_WORDS-1:0] hd_ctl;
-  reg [AZD_BEAT_WORDS*CW_W-1:0] hd_cw;
   reg [AZD_BEAT_WORDS*TAG_W-1:0] hd_tag;
   integer r;
   always @* begin
     hd_word = {AZD_BEAT_W{1'b0}};
     hd_ctl  = {AZD_BEAT_WORDS{1'b0}};
-    hd_cw   = {(AZD_BEAT_WORDS * CW_W) {1'b0}};
     hd_tag  = {(AZD_BEAT_WORDS * TAG_W) {1'b0}};
     for (r = 0; r < RING_ROWS; r = r + 1) begin
-      if (pk_head_row_q == r[ROW_W-1:0]) begin
-        for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-          hd_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_ring_q[r*AZD_BEAT_WORDS+i];
-          hd_ctl[i] = pk_ring_ctl_q[r*AZD_BEAT_WORDS+i];
-          hd_cw[i*CW_W+:CW_W] = pk_ring_cw_q[r*AZD_BEAT_WORDS+i];
-          hd_tag[i*TAG_W+:TAG_W] = pk_ring_tag_q[r*AZD_BEAT_WORDS+i];
-        end
+      for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
+        hd_word[i*AZD_WORD_W+:AZD_WORD_W] = hd_word[i*AZD_WORD_W+:AZD_WORD_W] |
+            ({AZD_WORD_W{pk_head_q[r]}} & pk_ring_q[r*AZD_BEAT_WORDS+i]);
+        hd_ctl[i] = hd_ctl[i] | (pk_head_q[r] & pk_ring_ctl_q[r*AZD_BEAT_WORDS+i]);
+        hd_tag[i*TAG_W+:TAG_W] = hd_tag[i*TAG_W+:TAG_W] |
+            ({TAG_W{pk_head_q[r]}} & pk_ring_tag_q[r*AZD_BEAT_WORDS+i]);
       end
     end
   end
@@ -648,7 +662,7 @@ module azd_burst_pack (
   integer j;
   always @* begin
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
-    mm_burst[i] = hd_ctl[i] && (hd_cw[i*CW_W+CW_W-1-:2] == 2'b11);
+    mm_burst[i] = hd_ctl[i] && hd_word[i*AZD_WORD_W+CW_BURST_BIT];
 
     // a burst control word may always open a burst; an idle word only BurstShort after the
     // last one
@@ -678,42 +692,64 @@ module azd_burst_pack (
   assign mm_insert = (mm_phase_q == 2'd0) && pk_msg_v_q && pk_msg_xon_q && mm_any;
   wire [AZD_POS_W-1:0] mm_p = (mm_phase_q == 2'd0) ? mm_pos : mm_pos_q;
 
+  // positions of the message burst word, the message and the closing word. The last two
+  // carry into the next beat when the burst word is near the end of a beat.
+  wire [AZD_BEAT_WORDS-1:0] mm_at = {{(AZD_BEAT_WORDS - 1) {1'b0}}, 1'b1} << mm_p;
+  wire [2*AZD_BEAT_WORDS-1:0] mm_at1 = {{AZD_BEAT_WORDS{1'b0}}, mm_at} << 1;
+  wire [2*AZD_BEAT_WORDS-1:0] mm_at2 = {{AZD_BEAT_WORDS{1'b0}}, mm_at} << 2;
+  reg [AZD_BEAT_WORDS-1:0] mm_from;
+  reg [AZD_BEAT_WORDS-1:0] mm_cw;
+  reg [AZD_BEAT_WORDS-1:0] mm_msg;
+  reg [AZD_BEAT_WORDS-1:0] mm_close;
+  always @* begin
+    mm_from[0] = mm_at[0];
+    for (i = 1; i < AZD_BEAT_WORDS; i = i + 1) mm_from[i] = mm_from[i-1] | mm_at[i];
+    if (mm_phase_q == 2'd0) begin
+      mm_cw    = mm_at;
+      mm_msg   = mm_at1[AZD_BEAT_WORDS-1:0];
+      mm_close = mm_at2[AZD_BEAT_WORDS-1:0];
+    end else if (mm_phase_q == 2'd1) begin
+      mm_cw    = {AZD_BEAT_WORDS{1'b0}};
+      mm_msg   = mm_at1[2*AZD_BEAT_WORDS-1:AZD_BEAT_WORDS];
+      mm_close = mm_at2[2*AZD_BEAT_WORDS-1:AZD_BEAT_WORDS];
+    end else begin
+      mm_cw    = {AZD_BEAT_WORDS{1'b0}};
+      mm_msg   = {AZD_BEAT_WORDS{1'b0}};
+      mm_close = {AZD_BEAT_WORDS{1'b0}};
+    end
+  end
+
   // merged beat
+  wire mm_rest = (mm_phase_q != 2'd0) && (mm_phase_q == mm_span_q);
   reg [AZD_BEAT_W-1:0] mo_word;
   reg [AZD_BEAT_WORDS-1:0] mo_ctl;
-  reg [AZD_BEAT_WORDS*CW_W-1:0] mo_cw;
   reg [AZD_BEAT_WORDS*TAG_W-1:0] mo_tag;
-  reg [6:0] mm_k;
+  reg [AZD_WORD_W-1:0] mm_word;
   always @* begin
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      mm_k = {1'b0, mm_phase_q, 4'd0} + i[6:0] - {3'd0, mm_p};
       mo_word[i*AZD_WORD_W+:AZD_WORD_W] = hd_word[i*AZD_WORD_W+:AZD_WORD_W];
       mo_ctl[i] = hd_ctl[i];
-      mo_cw[i*CW_W+:CW_W] = hd_cw[i*CW_W+:CW_W];
       mo_tag[i*TAG_W+:TAG_W] = hd_tag[i*TAG_W+:TAG_W];
-      if ((mm_phase_q != 2'd0) && (mm_phase_q == mm_span_q) && (i >= mm_p)) begin
+
+      // the message opens in place of the row word, taking over what that word closed
+      mm_word = ctrl_word(AZD_CW_IDLE, AZD_EOPF_NONE, {AZD_CH_W{1'b0}});
+      if (mm_cw[i])
+        mm_word = ctrl_word(
+          AZD_CW_BURST_SOP, hd_word[i*AZD_WORD_W+AZD_CW_EOPF_LO+:4], AZD_CH_MSG[AZD_CH_W-1:0]
+        );
+      if (mm_close[i]) mm_word = ctrl_word(AZD_CW_IDLE, MSG_EOPF, {AZD_CH_W{1'b0}});
+      if (mm_msg[i]) mm_word = pk_msg_q;
+
+      if (mm_rest && mm_from[i]) begin
         // the rest of the held row; its first control word now closes nothing
-        if (i[AZD_POS_W-1:0] == mm_p) begin
-          mo_cw[i*CW_W+AZD_CH_W+:4] = AZD_EOPF_NONE;
+        if (mm_at[i]) begin
+          mo_word[i*AZD_WORD_W+AZD_CW_EOPF_LO+:4] = AZD_EOPF_NONE;
           mo_tag[i*TAG_W+:TAG_W] = mm_burst[i] ? TAG_FULL : TAG_NONE;
         end
-      end else if ((mm_phase_q != 2'd0) || (mm_insert && (i >= mm_p))) begin
-        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = pk_msg_q;
-        mo_ctl[i] = mm_k != 7'd1;
-        mo_tag[i*TAG_W+:TAG_W] = TAG_NONE;
-        mo_cw[i*CW_W+:CW_W] = IDLE_CW;
-        if (mm_k == 7'd0) begin
-          // the message opens in place of the row word, taking over what that word closed
-          mo_cw[i*CW_W+:CW_W] = {
-            AZD_CW_BURST_SOP, hd_cw[i*CW_W+AZD_CH_W+:4], AZD_CH_MSG[AZD_CH_W-1:0]
-          };
-          mo_tag[i*TAG_W+:TAG_W] = TAG_FULL;
-        end else if (mm_k == 7'd1) begin
-          mo_tag[i*TAG_W+:TAG_W] = TAG_MSG;
-        end else if (mm_k == 7'd2) begin
-          mo_cw[i*CW_W+:CW_W] = MSG_CLOSE_CW;
-          mo_tag[i*TAG_W+:TAG_W] = TAG_FULL;
-        end
+      end else if ((mm_phase_q != 2'd0) || (mm_insert && mm_from[i])) begin
+        mo_word[i*AZD_WORD_W+:AZD_WORD_W] = mm_word;
+        mo_ctl[i] = !mm_msg[i];
+        mo_tag[i*TAG_W+:TAG_W] = mm_msg[i] ? TAG_MSG : ((mm_cw[i] || mm_close[i]) ? TAG_FULL : TAG_NONE);
       end
     end
   end
@@ -749,7 +785,7 @@ module azd_burst_pack (
   always @* begin
     mm_gap_d = mm_gap_sum[POS_W] ? GAP_MAX[POS_W-1:0] : mm_gap_sum[POS_W-1:0];
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1)
-    if (mo_ctl[i] && (mo_cw[i*CW_W+CW_W-1-:2] == 2'b11))
+    if (mo_ctl[i] && mo_word[i*AZD_WORD_W+CW_BURST_BIT])
       mm_gap_d = AZD_BEAT_WORDS[POS_W-1:0] - 1'b1 - i[POS_W-1:0];
   end
 
@@ -759,16 +795,9 @@ module azd_burst_pack (
   end
 
   // packer output
-  reg [AZD_BEAT_W-1:0] pk_out_data;
+  wire [AZD_BEAT_W-1:0] pk_out_data = mo_word;
   wire [AZD_BEAT_WORDS-1:0] pk_out_ctrl = mo_ctl;
   wire [AZD_BEAT_WORDS*TAG_W-1:0] pk_out_tag = mo_tag;
-  always @* begin
-    for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      pk_out_data[i*AZD_WORD_W+:AZD_WORD_W] = mo_ctl[i] ?
-          ctrl_word(mo_cw[i*CW_W+CW_W-1-:3], mo_cw[i*CW_W+AZD_CH_W+:4], mo_cw[i*CW_W+:AZD_CH_W]) :
-          mo_word[i*AZD_WORD_W+:AZD_WORD_W];
-    end
-  end
 
   // words of one source in a beat, summed as a tree
   function [NW_W-1:0] tag_count;
