@@ -38,11 +38,16 @@ export SYNTH_MEMORY_MAX_BITS = 4096
 ifneq ($(filter azd_d2d_top azd_c2c_top,$(DESIGN_NAME)),)
 export SYNTH_HIERARCHICAL = 1
 
-# The front end makes a module of every instance (704 in D2D, each lane
-# three times over), so every one is mapped on its own, and the speed script
-# of ABC, ten rounds of restructuring per module, kept the D2D top in mapping
-# for hours. The tops are mapped with the single-pass script instead. Timing
-# figures of the tops are therefore those of that mapping, before placement.
+# The slang front end makes a module of every instance, so each of the 16
+# lanes and 234 RAM wrappers of D2D would be optimized and mapped on its own.
+# Identical instances are merged back into one module before synthesis, and a
+# module used more than once is kept whole, so that it is mapped once.
+export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/share_modules.tcl
+
+# The speed script of ABC, ten rounds of restructuring per module, kept the
+# D2D top in mapping for hours. The tops are mapped with the single-pass
+# script instead. Timing figures of the tops are therefore those of that
+# mapping, before placement.
 export ABC_AREA = 1
 endif
 

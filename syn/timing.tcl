@@ -48,3 +48,31 @@ report_checks -scenes WC -path_delay max -format summary -group_path_count 20 \
 report_checks -scenes WC -path_delay max -fields {fanout cap slew} \
   -group_path_count 3 >> $report
 puts $summary
+
+# worst endpoint of each unit of a top, lanes taken together
+if {[string match azd_*_top $::env(DESIGN_NAME)]} {
+  set worst [dict create]
+  foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+    set name [get_full_name $pin]
+    if {![regexp {^u_core\.(?:g_[a-z]+(?:\[[0-9]+\])?\.)?u_[A-Za-z0-9_]+} $name unit]} {
+      set unit top
+    }
+    regsub -all {\[[0-9]+\]} $unit {[*]} unit
+    set slack [get_property $pin slack_max]
+    if {$slack eq "INF" || $slack eq ""} {
+      continue
+    }
+    if {![dict exists $worst $unit] || $slack < [lindex [dict get $worst $unit] 0]} {
+      dict set worst $unit [list $slack $pin]
+    }
+  }
+  set out [open $report a]
+  puts $out "\nWorst setup slack per unit (endpoint unit, slack in ps, start and end)"
+  foreach unit [lsort [dict keys $worst]] {
+    lassign [dict get $worst $unit] slack pin
+    set path [lindex [find_timing_paths -to $pin -path_delay max] 0]
+    set start [get_full_name [get_property $path startpoint]]
+    puts $out [format "%-36s %8.0f  %s -> %s" $unit $slack $start [get_full_name $pin]]
+  }
+  close $out
+}
