@@ -154,12 +154,74 @@ through the OpenROAD flow with every net routed, no route DRC violation,
 setup +853 ps and hold +23 ps at the slow corner and setup +1716 ps and hold
 +24 ps at the fast corner. No other unit has been through place and route.
 
+`make synth` of the D2D top (RTL of commit 3ef4be4) maps 1,791,602 cells,
+580 of them RAM macros, in 392,817 µm², and meets timing after synthesis at
+the slow corner: worst setup slack +310 ps, total negative slack 0 (2.78 ns,
+834 ps port delays, before placement). The worst path runs from the current
+channel register of a scheduler engine (`sch_cur_q`) to the record
+registers of transmit queue 0. The slack in the table is the worst over the
+endpoints of each unit.
+
+| D2D unit | Cells | Worst setup slack |
+| --- | --- | --- |
+| `u_msg_buf`, doorbell buffer | 245,111 | +652 ps |
+| `u_axi_cpl` | 172,830 | +1185 ps |
+| `u_lane_tx`, 16 lanes | 127,353 | +2066 ps |
+| `u_lane_rx`, 16 lanes | 118,192 | +1674 ps |
+| `u_rx_reasm0`, `u_rx_reasm1` | 118,180 and 118,073 | +1048 and +907 ps |
+| `u_axi_req` | 114,967 | +533 ps |
+| `u_tx_sched` | 86,049 | +764 ps |
+| `u_rsp_buf` | 85,629 | +829 ps |
+| `u_rsp_txq` | 71,979 | +533 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,001 and 71,001 | +310 and +310 ps |
+| `u_burst_pack` | 63,934 | +628 ps |
+| `u_ctrl_stamp` | 62,823 | +1388 ps |
+| `u_rx_commit` | 61,660 | +1838 ps |
+| `u_rx_parse` | 57,791 | +1387 ps |
+| `u_deskew` | 39,779 | +1758 ps |
+| `u_retry_tx` | 37,022 | +1258 ps |
+| `u_lane_map_tx` | 36,235 | +1749 ps |
+| `u_regs` | 13,024 | +1092 ps |
+| `u_fc` | 8,646 | +1773 ps |
+| `u_retry_rx` | 5,480 | +2034 ps |
+| `u_link_mgr` | 4,127 | +1705 ps |
+| total, with the top and the doorbell unit's own logic | 1,791,602 | +310 ps |
+
+The doorbell buffer (`u_msg_buf`) holds 16 banks of 32 x 64 bits. Each bank
+is below the 4,096 bits from which the RAM wrapper uses a macro, so the
+buffer is built of flip-flops and takes 14% of the cells and 8% of the
+area. In each reassembly slice, the live-value table of `azd_rx_lists`
+(2048 x 2 bits, three write ports and one read port) is 26,797 cells and
+3,755 µm² when synthesized alone, 59% of the cells of `azd_rx_lists` and 23%
+of the slice. It stays in flip-flops, because the wrapper's RAMs have one
+write port and a table built of them would need a read before each write.
+
+The slang front end makes a module of every instance (704 in D2D, 459 in
+C2C, among them 234 and 98 RAM wrappers). Before synthesis,
+`syn/share_modules.tcl` merges instances whose elaborated modules are
+identical back into one module (417 of 704 in D2D), and every module used
+more than once is kept whole, so that the lanes, the deskew lanes, the slice
+lists and the RAM banks are optimized and mapped once. The flow still runs
+the coarse passes twice under `SYNTH_HIERARCHICAL`, once to size the modules
+for `SYNTH_MINIMUM_KEEP_SIZE` and once after flattening the small ones.
+
+| Run | Yosys wall time | Of it, mapping | Yosys peak memory | `make synth` before timing |
+| --- | --- | --- | --- | --- |
+| D2D, one module per instance (commit 8ecdccb) | 113 min | 67 min | 4.4 GB | not recorded |
+| D2D, identical instances merged | 48 min | 33 min | 2.7 GB | 52 min, 6.2 GB peak in the netlist load |
+
+Both D2D runs shared the 8-core machine with other jobs, and yosys got
+about 85% of a core in the second.
+
+The mapping time goes mostly to a few large modules: about 4 minutes for
+each CRC24 beat module, 8 minutes for `azd_rx_lists` and 4 minutes for the
+request buffer of the completer. The timing step (`syn/timing.tcl`) takes a
+further 24 minutes for the D2D top and 7 GB.
+
 `make synth SYN_TOP=azd_c2c_top` completed, on the design before the last
-change of the out-of-band receiver's result queue, in 79 minutes of wall time
-(49 minutes of CPU, 3.3 GB peak) on a machine at a load average of 15 to
-36 on 8 cores. Mapping took 31 minutes of it. The D2D top was stopped after
-58 minutes (4.3 GB) in the optimization before mapping, with the ABC speed
-script of the earlier configuration, so it has no cell counts or paths.
+change of the out-of-band receiver's result queue and before identical
+instances were merged, in 79 minutes of wall time (49 minutes of CPU,
+3.3 GB peak) on a machine at a load average of 15 to 36 on 8 cores.
 
 | C2C unit | Cells |
 | --- | --- |
@@ -185,25 +247,11 @@ packer, from `pk_fill_q` to the count of a packer FIFO. The crossings into
 and out of the out-of-band clocks keep more than 1.9 ns of their one-period
 maximum delays.
 
-The slang front end makes a module of every instance (704 in D2D, 459 in
-C2C, among them 234 and 98 RAM wrappers), so lanes and slices are mapped
-once per instance. With `SYNTH_HIERARCHICAL` the flow runs the coarse passes
-twice, once to size the modules for `SYNTH_MINIMUM_KEEP_SIZE` and once after
-flattening the small ones. In C2C everything before mapping took 37 minutes,
-and mapping took about 4 minutes for each CRC24 beat module, 2 minutes for
-the packer and 12 minutes for one `azd_rx_lists`, whose 2048-entry live-value
-table of three write ports is built of flip-flops.
-
 ## Known issues
 
 Each line is a feature not yet built, a missed target, a test that fails or
 a weakness, with its reason.
 
-- Whole-design synthesis of `azd_d2d_top` has not completed, so the D2D
-  build has no cell counts per unit, no worst paths and no pipelining from
-  such a run. The C2C top completed and meets timing. The slang front end
-  gives every instance a module of its own and the flow runs the coarse
-  passes twice, which makes the D2D run take hours on this flow.
 - The completer requires read data interleaving depth 1 from the memory on
   `m_axi`, because a read response leaves on the link as one packet.
   `top_axi_read_interleave` (seeds 1 and 2, interleaving depth 4 and 8)
