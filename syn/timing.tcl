@@ -71,7 +71,10 @@ if {[string match azd_*_top $::env(DESIGN_NAME)]} {
   foreach unit [lsort [dict keys $worst]] {
     lassign [dict get $worst $unit] slack pin
     set path [lindex [find_timing_paths -to $pin -path_delay max] 0]
-    set start [get_full_name [get_property $path startpoint]]
+    set start -
+    if {$path ne ""} {
+      set start [get_full_name [get_property $path startpoint]]
+    }
     puts $out [format "%-36s %8.0f  %s -> %s" $unit $slack $start [get_full_name $pin]]
   }
   close $out

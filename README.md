@@ -199,9 +199,10 @@ write port and a table built of them would need a read before each write.
 The slang front end makes a module of every instance (704 in D2D, 459 in
 C2C, among them 234 and 98 RAM wrappers). Before synthesis,
 `syn/share_modules.tcl` merges instances whose elaborated modules are
-identical back into one module (417 of 704 in D2D), and every module used
-more than once is kept whole, so that the lanes, the deskew lanes, the slice
-lists and the RAM banks are optimized and mapped once. The flow still runs
+identical back into one module (417 of 704 in D2D, 195 of 459 in C2C), and
+every module used more than once is kept whole, so that the lanes, the
+deskew lanes, the slice lists and the RAM banks are optimized and mapped
+once. The flow still runs
 the coarse passes twice under `SYNTH_HIERARCHICAL`, once to size the modules
 for `SYNTH_MINIMUM_KEEP_SIZE` and once after flattening the small ones.
 
@@ -209,43 +210,42 @@ for `SYNTH_MINIMUM_KEEP_SIZE` and once after flattening the small ones.
 | --- | --- | --- | --- | --- |
 | D2D, one module per instance (commit 8ecdccb) | 113 min | 67 min | 4.4 GB | not recorded |
 | D2D, identical instances merged | 48 min | 33 min | 2.7 GB | 52 min, 6.2 GB peak in the netlist load |
+| C2C, one module per instance (earlier design) | not recorded | 31 min | 3.3 GB | 79 min |
+| C2C, identical instances merged | 39 min | 18 min | 2.2 GB | 42 min |
 
-Both D2D runs shared the 8-core machine with other jobs, and yosys got
-about 85% of a core in the second.
+Every run shared the 8-core machine with other jobs, and the two runs with
+merged instances got 85% (D2D) and 71% (C2C) of a core.
 
 The mapping time goes mostly to a few large modules: about 4 minutes for
 each CRC24 beat module, 8 minutes for `azd_rx_lists` and 4 minutes for the
 request buffer of the completer. The timing step (`syn/timing.tcl`) takes a
 further 24 minutes for the D2D top and 7 GB.
 
-`make synth SYN_TOP=azd_c2c_top` completed, on the design before the last
-change of the out-of-band receiver's result queue and before identical
-instances were merged, in 79 minutes of wall time (49 minutes of CPU,
-3.3 GB peak) on a machine at a load average of 15 to 36 on 8 cores.
+`make synth SYN_TOP=azd_c2c_top` (RTL of commit 3ef4be4) maps 893,127
+cells, 464 of them RAM macros, in 239,145 µm², and meets timing after
+synthesis at the slow corner: worst setup slack +386 ps, total negative
+slack 0 (2.78 ns, 834 ps port delays, before placement). The worst path runs
+from the candidate register of a scheduler engine (`sch_cand_q`) to the
+record registers of transmit queue 0. The worst path into or out of an
+out-of-band clock, from `fc_rx_rst_n` into its synchronizer, keeps 1,916 ps
+of its one-period maximum delay.
 
 | C2C unit | Cells |
 | --- | --- |
-| `u_rx_reasm1`, `u_rx_reasm0` | 121,596 and 117,395 |
-| `u_tx_sched` | 85,723 |
-| `u_tx_queue0`, `u_tx_queue1` | 71,675 and 71,288 |
-| `u_rx_commit` | 66,055 |
-| `u_lane_tx`, 8 lanes | 62,399 |
-| `u_ctrl_stamp` | 61,856 |
-| `u_lane_rx`, 8 lanes | 61,427 |
-| `u_burst_pack` | 59,198 |
-| `u_rx_parse` | 56,360 |
-| `u_lane_map_tx` | 17,831 |
-| `u_regs` | 13,029 |
-| `u_deskew` | 11,850 |
-| `u_fc`, `u_oob_fc_rx`, `u_link_mgr`, top | 7,225 |
-| total, 178 kept modules | 884,907 |
-
-The C2C top meets timing after synthesis at the slow corner: worst setup
-slack +86 ps, total negative slack 0 (`make synth SYN_TOP=azd_c2c_top`,
-2.78 ns, 834 ps port delays, before placement). The worst path runs in the
-packer, from `pk_fill_q` to the count of a packer FIFO. The crossings into
-and out of the out-of-band clocks keep more than 1.9 ns of their one-period
-maximum delays.
+| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 |
+| `u_tx_sched` | 85,343 |
+| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 |
+| `u_rx_commit` | 65,948 |
+| `u_burst_pack` | 64,429 |
+| `u_lane_tx`, 8 lanes | 64,309 |
+| `u_ctrl_stamp` | 61,887 |
+| `u_lane_rx`, 8 lanes | 58,800 |
+| `u_rx_parse` | 57,361 |
+| `u_lane_map_tx` | 17,828 |
+| `u_regs` | 13,065 |
+| `u_deskew` | 11,929 |
+| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 |
+| total | 893,127 |
 
 ## Known issues
 
