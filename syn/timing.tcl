@@ -52,8 +52,17 @@ puts $summary
 # worst endpoint of each unit of a top, lanes taken together
 if {[string match azd_*_top $::env(DESIGN_NAME)]} {
   set worst [dict create]
+  set clock_ports {}
+  foreach clock [all_clocks] {
+    foreach source [get_property $clock sources] {
+      lappend clock_ports [get_full_name $source]
+    }
+  }
   foreach pin [concat [all_registers -data_pins] [all_outputs]] {
     set name [get_full_name $pin]
+    if {[lsearch -exact $clock_ports $name] >= 0} {
+      continue
+    }
     if {![regexp {^u_core\.(?:g_[a-z]+(?:\[[0-9]+\])?\.)?u_[A-Za-z0-9_]+} $name unit]} {
       set unit top
     }

@@ -230,22 +230,22 @@ record registers of transmit queue 0. The worst path into or out of an
 out-of-band clock, from `fc_rx_rst_n` into its synchronizer, keeps 1,916 ps
 of its one-period maximum delay.
 
-| C2C unit | Cells |
-| --- | --- |
-| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 |
-| `u_tx_sched` | 85,343 |
-| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 |
-| `u_rx_commit` | 65,948 |
-| `u_burst_pack` | 64,429 |
-| `u_lane_tx`, 8 lanes | 64,309 |
-| `u_ctrl_stamp` | 61,887 |
-| `u_lane_rx`, 8 lanes | 58,800 |
-| `u_rx_parse` | 57,361 |
-| `u_lane_map_tx` | 17,828 |
-| `u_regs` | 13,065 |
-| `u_deskew` | 11,929 |
-| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 |
-| total | 893,127 |
+| C2C unit | Cells | Worst setup slack |
+| --- | --- | --- |
+| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +912 and +821 ps |
+| `u_tx_sched` | 85,343 | +783 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +386 and +386 ps |
+| `u_rx_commit` | 65,948 | +1586 ps |
+| `u_burst_pack` | 64,429 | +633 ps |
+| `u_lane_tx`, 8 lanes | 64,309 | +1964 ps |
+| `u_ctrl_stamp` | 61,887 | +956 ps |
+| `u_lane_rx`, 8 lanes | 58,800 | +1666 ps |
+| `u_rx_parse` | 57,361 | +1383 ps |
+| `u_lane_map_tx` | 17,828 | +2413 ps |
+| `u_regs` | 13,065 | +958 ps |
+| `u_deskew` | 11,929 | +1931 ps |
+| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +591 ps |
+| total | 893,127 | +386 ps |
 
 ## Known issues
 
