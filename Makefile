@@ -45,7 +45,8 @@ soak:
 	@python3 -c "import sys; sys.path.insert(0, 'scripts'); import run_tests as r; \
 	  ok, log = r.compile_bench('top', r.ROOT / 'dv' / 'tb' / 'tb.f', $(JOBS)); sys.exit(0 if ok else 1)"
 	@$(BUILD)/test/top/Vtb +test=top_soak +tunnel +seed=1 +soak=$(SOAK_CYCLES) +timeout=5000000 \
-	  +make_target=soak | tee $(BUILD)/test/top/soak.log | grep -E "FIGURE|TEST|scoreboard"
+	  +make_target=soak +verilator+coverage+file+$(BUILD)/test/top/soak.dat \
+	  | tee $(BUILD)/test/top/soak.log | grep -E "FIGURE|TEST|scoreboard"
 	@grep -q "TEST PASSED" $(BUILD)/test/top/soak.log
 
 clean:
@@ -81,13 +82,29 @@ $(BUILD)/formal/%.result:
 mutants:
 	@python3 scripts/mutants.py run --jobs $(JOBS) $(if $(MUTANT_PROOFS),--proofs)
 
-# line and branch coverage of rtl/ over every test list, and the cover points of the test plan
+# line and branch coverage of rtl/ and the cover points of the test plan, merged from the data
+# that every run of make test writes
 COVERAGE_TARGET ?= 90
 coverage:
-	@python3 scripts/run_tests.py --coverage --target $(COVERAGE_TARGET) --jobs $(JOBS)
+	@python3 scripts/run_tests.py --report --target $(COVERAGE_TARGET)
 
-# the continuous-integration set, as named in the README; test runs last so its summary closes the log
-ci: lint elab formal mutants test
+# the continuous-integration set, as named in the README; make test starts first and runs beside the
+# other stages, because its two top-level compiles are the longest step, and mutants get half the
+# jobs; the test log is printed last so that its summary closes the log
+CI_LOG := $(BUILD)/ci
+ci:
+	@mkdir -p $(CI_LOG); rm -f $(CI_LOG)/*; start=$$(date +%s); \
+	  ( $(MAKE) --no-print-directory test > $(CI_LOG)/test.log 2>&1; echo $$? > $(CI_LOG)/test.status; \
+	    echo "ci: test done at $$(($$(date +%s) - start)) s" > $(CI_LOG)/test.time ) & \
+	  failed=""; for stage in lint elab formal mutants; do \
+	    jobs=$(JOBS); [ $$stage = mutants ] && jobs=$$(( ($(JOBS) + 1) / 2 )); \
+	    $(MAKE) --no-print-directory $$stage JOBS=$$jobs || failed="$$failed $$stage"; \
+	    echo "ci: $$stage done at $$(($$(date +%s) - start)) s"; \
+	  done; wait; cat $(CI_LOG)/test.time; \
+	  [ "$$(cat $(CI_LOG)/test.status)" = 0 ] || failed="$$failed test"; \
+	  $(MAKE) --no-print-directory coverage || failed="$$failed coverage"; \
+	  echo "ci: coverage done at $$(($$(date +%s) - start)) s"; \
+	  cat $(CI_LOG)/test.log; [ -z "$$failed" ] || { echo "ci failed in:$$failed"; exit 1; }
 
 # synthesis and layout on ASAP7 through the OpenROAD flow ($(FLOW_HOME)), outside the per-landing set
 SYN_TOP ?= azd_d2d_top

@@ -16,9 +16,10 @@ VERILATOR = [
     "verilator", "--binary", "--assert", "--timing", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "-CFLAGS", "-O1", "--top-module", "tb",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "--top-module", "tb",
 ]
-# line and branch coverage of the RTL, and the cover properties; exclusions are in dv/coverage.vlt
+# every bench is built with line and branch coverage of the RTL and the cover points, so that
+# the test runs also give the coverage data; exclusions are in dv/coverage.vlt
 COVERAGE_OPTIONS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 
@@ -48,7 +49,7 @@ def read_runs(list_file):
     return runs
 
 
-def compile_bench(name, flist, jobs, build=BUILD, coverage=False):
+def compile_bench(name, flist, jobs, build=BUILD, coverage=True):
     out = build / name
     out.mkdir(parents=True, exist_ok=True)
     cmd = VERILATOR + ["-j", str(jobs)]
@@ -60,11 +61,10 @@ def compile_bench(name, flist, jobs, build=BUILD, coverage=False):
     return code == 0, log
 
 
-def run_one(name, test, args, timeout, build=BUILD, coverage=False):
+def run_one(name, test, args, timeout, build=BUILD):
     exe = build / name / "Vtb"
     log = build / name / f"{test}.log"
-    if coverage:
-        args = args + [f"+verilator+coverage+file+{build / name / test}.dat"]
+    args = args + [f"+verilator+coverage+file+{build / name / test}.dat"]
     start = time.time()
     try:
         with log.open("w") as handle:
@@ -123,6 +123,9 @@ def coverage_report(data_files, target):
         elif kind == "user" and source.endswith("azd_tb_cover.sv"):
             key = f"{fields.get('h', '')}.{fields.get('o', '')}"
             covers[key] = covers.get(key, 0) + count
+        elif kind == "covergroup" and source.endswith("azd_tb_cover.sv") and "bin_type" not in fields:
+            key = fields.get("h", "")
+            covers[key] = covers.get(key, 0) + count
         elif kind == "user" and source.startswith("rtl/checkers/"):
             key = f"{source.split('/')[-1]}:{fields.get('o', '')}"
             unit_covers[key] = unit_covers.get(key, 0) + count
@@ -151,7 +154,7 @@ def coverage_report(data_files, target):
     (COVERAGE / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     total_lines, total_branches = ratio(lines)[2], ratio(branches)[2]
-    ok = total_lines >= target and total_branches >= target and covers and not missed
+    ok = total_lines >= target and total_branches >= target and bool(covers) and not missed
     if not covers:
         print("no cover points in the data, the top-level benches did not run")
     print(f"{'PASS' if ok else 'FAIL'} coverage: lines {total_lines:.1f}%, branches "
@@ -159,21 +162,34 @@ def coverage_report(data_files, target):
     return ok
 
 
+def report_runs(selected, target):
+    """Merge the data of every listed run; a bench without data or a run without its file is named."""
+    data = []
+    for name, _, list_file in selected:
+        found = [BUILD / name / f"{test}.dat" for test, _, _, _ in read_runs(list_file)]
+        for lost in [f for f in found if not f.exists()]:
+            print(f"no coverage data from {lost.relative_to(ROOT)}")
+        found = [f for f in found if f.exists()]
+        if not found:
+            print(f"FAIL coverage: no data from bench {name}, run make test first")
+            return False
+        data += found
+    COVERAGE.mkdir(parents=True, exist_ok=True)
+    return coverage_report(data, target)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with coverage into build/cov, run, merge and report")
     parser.add_argument("--target", type=float, default=90.0, help="line and branch target in percent")
     parser.add_argument("bench", nargs="*", help="bench names to run (default all)")
     parser.add_argument("--report", action="store_true",
-                        help="only merge and report the coverage data already in build/cov")
+                        help="merge and report the coverage data that the test runs left in build/test")
     opts = parser.parse_args()
-    build = COVERAGE if opts.coverage else BUILD
+    build = BUILD
     if opts.report:
-        data = [f for f in sorted(COVERAGE.glob("*/*.dat")) if not f.name.startswith("Vtb")]
-        return 0 if coverage_report(data, opts.target) else 1
+        return 0 if report_runs(benches(opts.bench), opts.target) else 1
 
     selected = benches(opts.bench)
     if not selected:
@@ -187,12 +203,15 @@ def main():
         # the two top-level benches are most of the compile time, so they get more jobs
         builds = {b[0]: pool.submit(compile_bench, b[0], b[1],
                                     max(compile_jobs, opts.jobs // 2) if b[0].startswith("top") else compile_jobs,
-                                    build, opts.coverage)
+                                    build)
                   for b in selected}
+        # each bench's runs start as soon as it is built, so the unit tests run beside the top compiles
+        lists = {name: list_file for name, _, list_file in selected}
         runs = []
-        for name, _, list_file in selected:
-            ok, log = builds[name].result()
-            entries = read_runs(list_file)
+        for built in cf.as_completed(builds.values()):
+            name = next(n for n, job in builds.items() if job is built)
+            ok, log = built.result()
+            entries = read_runs(lists[name])
             if not ok:
                 print(f"FAIL {name}: compile error, see {log.relative_to(ROOT)}")
                 failed += len(entries) or 1
@@ -203,33 +222,28 @@ def main():
                 continue
             for test, args, known, comment in entries:
                 (build / name / f"{test}.dat").unlink(missing_ok=True)
-                runs.append((name, test, known, comment,
-                             pool.submit(run_one, name, test, args, opts.timeout, build, opts.coverage)))
-        for name, test, known, comment, job in runs:
+                runs.append(pool.submit(run_one, name, test, args, opts.timeout, build))
+                runs[-1].entry = (name, test, known, comment)
+        for job in cf.as_completed(runs):
+            name, test, known, comment = job.entry
             ok, reason, log, secs = job.result()
             tag = f"{name}/{test}"
             if ok and not known:
                 passed += 1
-                print(f"PASS {tag} ({secs:.0f} s)")
+                print(f"PASS {tag} ({secs:.0f} s)", flush=True)
             elif ok and known:
                 known_passed += 1
-                print(f"PASS {tag} ({secs:.0f} s), listed as a known issue")
+                print(f"PASS {tag} ({secs:.0f} s), listed as a known issue", flush=True)
             elif known:
                 known_failed += 1
-                print(f"KNOWN {tag}: {reason} [{comment}]")
+                print(f"KNOWN {tag}: {reason} [{comment}]", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {tag}: {reason}, see {log.relative_to(ROOT)}")
+                print(f"FAIL {tag}: {reason}, see {log.relative_to(ROOT)}", flush=True)
 
     if known_failed or known_passed:
         print(f"known issues: {known_failed} failing as listed, {known_passed} now passing")
     print(f"{passed} passed, {failed} failed")
-    if opts.coverage:
-        data = [COVERAGE / name / f"{test}.dat" for name, test, _, _, _ in runs]
-        for lost in [f for f in data if not f.exists()]:
-            print(f"no coverage data from {lost.relative_to(ROOT)}")
-        if not coverage_report([f for f in data if f.exists()], opts.target):
-            return 1
     return 1 if failed else 0
 
 
