@@ -369,29 +369,31 @@ The coverage run requires each of these to be hit:
 * every counter counting and saturating, and every interrupt source firing;
 * in C2C, each rule of the error recovery acting once.
 
-``make coverage`` builds every bench with Verilator line, branch and user
-coverage in ``build/cov``, runs each test list, merges the data with
+Every bench of ``make test`` is built with Verilator line, branch and user
+coverage, and each run writes its own data file next to its log in
+``build/test``. ``make coverage`` merges the files of every listed run with
 ``verilator_coverage`` and reports line and branch coverage of every file
-under ``rtl/`` and in total. The testbench and the bound checkers are not
-measured. Every exclusion is kept in ``dv/coverage.vlt`` with its reason.
-The cover points are cover properties of ``azd_tb_cover``, which is bound
-into the top-level testbench and watches the transmitted link beats, the
-lane PHY models, the transmit lane monitors, the AXI requester ports and the
-APB reads of each side. Their counts are read from the merged data, because
-``get_coverage()`` returns 0 in Verilator. A counter counts when an APB read
-returns it nonzero, and an interrupt source fires when a read of INT_STATUS
-returns its bit set. The run fails when line or branch coverage in total is
-below 90% or a cover point is never hit. The target runs outside CI, because
-the instrumented top-level benches take about an hour to compile.
+under ``rtl/`` and in total, so it must follow ``make test``. A run that left
+no data is named, and a bench without data fails the target. The testbench
+and the bound checkers are not measured. Every exclusion is kept in
+``dv/coverage.vlt`` with its reason.
 
-Some points have no cover property yet, because they are seen only inside
-the design: a stale REPLAY_START, every calendar chunk lost once, the share
-limit acting, a request waiting for its reservation, counter saturation
-(reached only in the ``regs`` bench) and the C2C error recovery rules.
-Verilator gives a cover property inside a generate loop a single point for
-all iterations, so the points per beat position, EOP_Format, lane, counter
-and interrupt source are counted together until they are written as
-covergroup bins.
+The cover points are cover properties and covergroup bins of
+``azd_tb_cover``, which is bound into the top-level testbench and watches the
+transmitted link beats, the lane PHY models, the transmit lane monitors, the
+AXI requester ports and the APB reads of each side. Verilator gives a cover
+property inside a generate loop one point for all iterations, so every point
+per beat position, EOP_Format count, pool, lane, link type, degrade
+direction, counter and interrupt source is a bin of its own. Counts are read
+from the merged data, because ``get_coverage()`` returns 0 in Verilator. A
+counter counts when an APB read returns it nonzero, and an interrupt source
+fires when a read of INT_STATUS returns its bit set. The run fails when line
+or branch coverage in total is below 90% or a cover point is never hit.
+
+Some points have no cover point yet, because they are seen only inside the
+design: a stale REPLAY_START, every calendar chunk lost once, the share limit
+acting, a request waiting for its reservation, counter saturation (reached
+only in the ``regs`` bench) and the C2C error recovery rules.
 
 Targets
 -------

@@ -74,12 +74,18 @@ The test command is `make ci`. It runs:
   copy of the design and run against the test named in its row;
 - `make test`: every unit bench and the top-level bench of each build,
   ending with an `N passed, N failed` line. Lines of a test list marked
-  `known-issue` run and are reported, and do not fail the run.
+  `known-issue` run and are reported, and do not fail the run. Every bench
+  is built with line, branch and cover-point coverage, and every run writes
+  its own coverage data;
+- `make coverage`: merges the data of the last `make test` and reports line
+  and branch coverage of `rtl/` against 90% and the cover points of the test
+  plan.
+
+`make ci` starts `make test` first and runs the other stages beside it, and
+prints the test log last.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
-`make coverage` builds every bench with line, branch and cover-point
-coverage and reports it against 90%, `make soak` runs the 500,000-cycle
-error soak, `make synth` synthesizes and
+`make soak` runs the 500,000-cycle error soak, `make synth` synthesizes and
 times a block on ASAP7, and `make pnr` takes the units listed in `PNR_UNITS`
 through place and route.
 
