@@ -391,9 +391,10 @@ fires when a read of INT_STATUS returns its bit set. The run fails when line
 or branch coverage in total is below 90% or a cover point is never hit.
 
 Some points have no cover point yet, because they are seen only inside the
-design: a stale REPLAY_START, every calendar chunk lost once, the share limit
-acting, a request waiting for its reservation, counter saturation (reached
-only in the ``regs`` bench) and the C2C error recovery rules.
+design: a stale REPLAY_START, every calendar chunk lost once, the calendar
+age forcing XOFF, the share limit acting, a request waiting for its
+reservation, counter saturation (reached only in the ``regs`` bench) and the
+C2C error recovery rules.
 
 Targets
 -------

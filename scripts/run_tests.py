@@ -12,6 +12,9 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "test"
 COVERAGE = ROOT / "build" / "cov"
+# Only the per-cycle code is optimized (OPT_FAST). The cold constructor code, which holds one
+# registration call per coverage point in a single function, stays unoptimized, because gcc takes
+# many times longer to optimize that function than to compile it.
 VERILATOR = [
     "verilator", "--binary", "--assert", "--timing", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
