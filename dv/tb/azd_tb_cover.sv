@@ -78,13 +78,43 @@ module azd_tb_cover
       msg_behind_max[d] = 0;
     end
 
+  // the iterations of a generate loop share one point of a cover property in this simulator,
+  // so every point per position, lane, pool, type, counter or source is a covergroup bin
+  covergroup cg_control_word with function sample (int index);
+    coverpoint index {bins position[] = {[0 : AZD_BEAT_WORDS - 1]};}
+  endgroup
+  covergroup cg_eop_format with function sample (int index);
+    coverpoint index {bins valid_bytes[] = {[0 : 7]};}
+  endgroup
+  covergroup cg_pool_xoff with function sample (int index);
+    coverpoint index {bins side_pool[] = {[0 : 2 * AZD_SLICES - 1]};}
+  endgroup
+  covergroup cg_skip_added with function sample (int index);
+    coverpoint index {bins lane[] = {[0 : LANES - 1]};}
+  endgroup
+  covergroup cg_skip_dropped with function sample (int index);
+    coverpoint index {bins lane[] = {[0 : LANES - 1]};}
+  endgroup
+  covergroup cg_degrade with function sample (int index);
+    coverpoint index {bins direction[] = {[0 : 1]};}
+  endgroup
+  covergroup cg_interrupt with function sample (int index);
+    coverpoint index {bins source[] = {[0 : AZD_INT_SOURCES - 1]};}
+  endgroup
+  cg_control_word control_word_cov = new;
+  cg_eop_format eop_format_cov = new;
+  cg_pool_xoff pool_xoff_cov = new;
+  cg_skip_added skip_added_cov = new;
+  cg_skip_dropped skip_dropped_cov = new;
+  cg_degrade degrade_cov = new;
+  cg_interrupt interrupt_cov = new;
+
   // control words and bursts in a beat
-  for (genvar i = 0; i < AZD_BEAT_WORDS; i++) begin : g_position
-    c_control_word :
-    cover property (@(posedge clk)
-        (row_valid[0] && !link_beat[0] && row_ctrl[0][i]) ||
-        (row_valid[1] && !link_beat[1] && row_ctrl[1][i]));
-  end
+  always @(posedge clk)
+    for (int i = 0; i < AZD_BEAT_WORDS; i++)
+    if ((row_valid[0] && !link_beat[0] && row_ctrl[0][i]) ||
+        (row_valid[1] && !link_beat[1] && row_ctrl[1][i]))
+      control_word_cov.sample(i);
 
   c_two_burst_words :
   cover property (@(posedge clk) $countones(burst_word[0]) >= 2 || $countones(burst_word[1]) >= 2);
@@ -100,17 +130,10 @@ module azd_tb_cover
       (burst_word[1][AZD_BEAT_WORDS-2:0] & row_ctrl[1][AZD_BEAT_WORDS-1:1]) != '0);
 
   // EOP_Format
-  for (genvar b = 0; b < 8; b++) begin : g_eop_bytes
-    logic hit;
-    always_comb begin
-      hit = 0;
-      for (int d = 0; d < 2; d++)
-      for (int i = 0; i < AZD_BEAT_WORDS; i++)
-      if (eop_word[d][i] && eop_format[d][i][2:0] == 3'(b)) hit = 1;
-    end
-    c_eop_format :
-    cover property (@(posedge clk) hit);
-  end
+  always @(posedge clk)
+    for (int d = 0; d < 2; d++)
+    for (int i = 0; i < AZD_BEAT_WORDS; i++)
+    if (eop_word[d][i]) eop_format_cov.sample(int'(eop_format[d][i][2:0]));
 
   logic eop_error;
   always_comb begin
@@ -125,10 +148,9 @@ module azd_tb_cover
 
   // pools, XOFF and XON
   for (genvar s = 0; s < 2; s++) begin : g_side
-    for (genvar p = 0; p < AZD_SLICES; p++) begin : g_pool
-      c_pool_xoff :
-      cover property (@(posedge clk) int'(tb.pool_used[s][p]) >= PoolXoff);
-    end
+    always @(posedge clk)
+      for (int p = 0; p < AZD_SLICES; p++)
+      if (int'(tb.pool_used[s][p]) >= PoolXoff) pool_xoff_cov.sample(s * AZD_SLICES + p);
     logic [AZD_CHANNELS-1:0] xon, xon_last;
     assign xon = tb.sched_xon[s];
     always @(posedge clk) xon_last <= xon;
@@ -137,12 +159,11 @@ module azd_tb_cover
   end
 
   // lanes: skew and skips
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    c_skip_added :
-    cover property (@(posedge clk) tb.phy_ab.rt_inserted[l] > 0 || tb.phy_ba.rt_inserted[l] > 0);
-    c_skip_dropped :
-    cover property (@(posedge clk) tb.phy_ab.rt_deleted[l] > 0 || tb.phy_ba.rt_deleted[l] > 0);
-  end
+  always @(posedge clk)
+    for (int l = 0; l < LANES; l++) begin
+      if (tb.phy_ab.rt_inserted[l] > 0 || tb.phy_ba.rt_inserted[l] > 0) skip_added_cov.sample(l);
+      if (tb.phy_ab.rt_deleted[l] > 0 || tb.phy_ba.rt_deleted[l] > 0) skip_dropped_cov.sample(l);
+    end
 
   logic skew_zero, skew_max;
   always_comb begin
@@ -194,22 +215,24 @@ module azd_tb_cover
       end
     end
 
-  for (genvar d = 0; d < 2; d++) begin : g_link_dir
-    c_degrade :
-    cover property (@(posedge clk) map8[d] && !map8_last[d]);
-    c_retrain_degraded :
-    cover property (@(posedge clk) map8[d] && link_state[d] == AZD_LSTATE_RETRAIN);
-    c_epoch_wrap :
-    cover property (@(posedge clk) epoch_wrap[d]);
-  end
+  always @(posedge clk)
+    for (int d = 0; d < 2; d++) if (map8[d] && !map8_last[d]) degrade_cov.sample(d);
+
+  c_retrain_degraded :
+  cover property (@(posedge clk)
+      (map8[0] && link_state[0] == AZD_LSTATE_RETRAIN) ||
+      (map8[1] && link_state[1] == AZD_LSTATE_RETRAIN));
+  c_epoch_wrap :
+  cover property (@(posedge clk) epoch_wrap[0] || epoch_wrap[1]);
 
   if (!C2C) begin : g_d2d
     // link words, replay and sequence numbers
-    for (genvar t = AZD_LTYPE_IDLE; t <= AZD_LTYPE_SEQ_SYNC; t++) begin : g_link_type
-      c_link_type :
-      cover property (@(posedge clk)
-          (link_beat[0] && link_type[0] == 4'(t)) || (link_beat[1] && link_type[1] == 4'(t)));
-    end
+    covergroup cg_link_type with function sample (int index);
+      coverpoint index {bins link_type[] = {[AZD_LTYPE_IDLE : AZD_LTYPE_SEQ_SYNC]};}
+    endgroup
+    cg_link_type link_type_cov = new;
+    always @(posedge clk)
+      for (int d = 0; d < 2; d++) if (link_beat[d]) link_type_cov.sample(int'(link_type[d]));
 
     for (genvar d = 0; d < 2; d++) begin : g_dir
       logic replay_start;
@@ -288,26 +311,46 @@ module azd_tb_cover
   assign apb_data[0] = tb.side_a.prdata;
   assign apb_data[1] = tb.side_b.prdata;
 
-  for (genvar n = 0; n < AZD_COUNTERS; n++) begin : g_counter
-    // POOL_GUARD must stay zero, so it has no point
-    if (n != AZD_CNT_POOL_GUARD && !(C2C ?
-        n inside {AZD_CNT_SEQ_GAP, AZD_CNT_REPLAY, AZD_CNT_ACK_TIMEOUT} :
-        n == AZD_CNT_OOB_CRC4)) begin : g_used
-      c_counting :
-      cover property (@(posedge clk)
-          (apb_read[0] && apb_addr[0] == AZD_APB_ADDR_W'(AZD_REG_CNT_BASE + 4 * n) &&
-           apb_data[0] != '0) ||
-          (apb_read[1] && apb_addr[1] == AZD_APB_ADDR_W'(AZD_REG_CNT_BASE + 4 * n) &&
-           apb_data[1] != '0));
+  // POOL_GUARD must stay zero and each build leaves the counters of the other unused, so
+  // those counters have no bin
+  int counter_read[2];
+  always_comb
+    for (int s = 0; s < 2; s++) begin
+      counter_read[s] = -1;
+      for (int n = 0; n < AZD_COUNTERS; n++)
+      if (apb_read[s] && apb_addr[s] == AZD_APB_ADDR_W'(AZD_REG_CNT_BASE + 4 * n) &&
+          apb_data[s] != '0)
+        counter_read[s] = n;
     end
+
+  if (C2C) begin : g_c2c_counters
+    covergroup cg_counting with function sample (int index);
+      coverpoint index {
+        bins counter[] = {[AZD_CNT_CRC24 : AZD_CNT_UNKNOWN], AZD_CNT_RETRAIN,
+                          [AZD_CNT_BLOCK_LOCK_LOSS : AZD_CNT_ERR_PKTS]};
+      }
+    endgroup
+    cg_counting counting_cov = new;
+    always @(posedge clk)
+      for (int s = 0; s < 2; s++) if (counter_read[s] >= 0) counting_cov.sample(counter_read[s]);
+  end else begin : g_d2d_counters
+    covergroup cg_counting with function sample (int index);
+      coverpoint index {
+        bins counter[] = {[AZD_CNT_CRC24 : AZD_CNT_RETRAIN],
+                          [AZD_CNT_BLOCK_LOCK_LOSS : AZD_CNT_DEGRADE],
+                          [AZD_CNT_SKIP_DROP : AZD_CNT_ERR_PKTS]};
+      }
+    endgroup
+    cg_counting counting_cov = new;
+    always @(posedge clk)
+      for (int s = 0; s < 2; s++) if (counter_read[s] >= 0) counting_cov.sample(counter_read[s]);
   end
 
-  for (genvar n = 0; n < AZD_INT_SOURCES; n++) begin : g_interrupt
-    c_firing :
-    cover property (@(posedge clk)
-        (apb_read[0] && apb_addr[0] == AZD_APB_ADDR_W'(AZD_REG_INT_STATUS) && apb_data[0][n]) ||
-        (apb_read[1] && apb_addr[1] == AZD_APB_ADDR_W'(AZD_REG_INT_STATUS) && apb_data[1][n]));
-  end
+  always @(posedge clk)
+    for (int s = 0; s < 2; s++)
+    for (int n = 0; n < AZD_INT_SOURCES; n++)
+    if (apb_read[s] && apb_addr[s] == AZD_APB_ADDR_W'(AZD_REG_INT_STATUS) && apb_data[s][n])
+      interrupt_cov.sample(n);
 
 endmodule
 
