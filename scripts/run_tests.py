@@ -124,7 +124,8 @@ def coverage_report(data_files, target):
             key = (source, fields.get("l"), fields.get("n"), fields.get("o"))
             branches[key] = branches.get(key, False) or count > 0
         elif kind == "user" and source.endswith("azd_tb_cover.sv"):
-            key = f"{fields.get('h', '')}.{fields.get('o', '')}"
+            key = fields.get("h", "")
+            key = key if key.endswith("." + fields.get("o", "")) else f"{key}.{fields.get('o', '')}"
             covers[key] = covers.get(key, 0) + count
         elif kind == "covergroup" and source.endswith("azd_tb_cover.sv") and "bin_type" not in fields:
             key = fields.get("h", "")

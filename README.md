@@ -222,13 +222,15 @@ a weakness, with its reason.
   transactions wait until the link returns.
 - The packer is 68,431 cells since the doorbell merge at its output, above
   the 60,000 set for its rebuilt datapath.
-- The per-instance coverage build of the top-level benches takes about an
-  hour to compile, so `make coverage` is not in CI. A partial run (every
-  unit bench and `top_c2c_smoke`) measured 96.9% of lines and 98.1% of
-  branches, and 7 of the 17 cover points of the test plan were hit; the D2D
-  top-level bench has not been run with coverage. Verilator counts a cover
-  property in a generate loop as one point, so the points per beat position,
-  lane, counter and interrupt source are not separate yet.
+- Coverage has been measured over the unit benches and the D2D top-level
+  bench only, with the C2C bench not run: 97.2% of lines and 98.6% of
+  branches, and 103 of the 109 cover points of `azd_tb_cover` hit. Not hit
+  are the epoch wrapping from 7 to 0, which no test reaches because none
+  retrains or resets a side eight times, and the counters SEQ_GAP,
+  ACK_TIMEOUT, ALIGN_LOSS, CAL_TIMEOUT and ERR_PKTS, which no D2D test reads
+  nonzero. `azd_crc32_64.v` shows no line hit and `azd_crc24_beat.v` 63% of
+  lines, and neither has an exclusion yet. Seven points of the test plan have
+  no cover item (doc/verification.rst).
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
   no repeated rows. A retrain or freeze is checked only when it comes early
@@ -262,4 +264,5 @@ a weakness, with its reason.
   write is not checked at the top level.
 - `make ci` took 37 minutes in a fresh clone on an 8-core machine, above
   its aim of 30, mostly for the two top-level bench compiles and the mutant
-  runs.
+  runs. It has not been timed since the test benches run beside the other
+  stages and carry coverage.
