@@ -384,10 +384,9 @@ transmitted link beats, the lane PHY models, the transmit lane monitors, the
 AXI requester ports and the APB reads of each side. Verilator gives a cover
 property inside a generate loop one point for all iterations, so every point
 per beat position, EOP_Format count, pool, lane, link type, degrade
-direction, counter and interrupt source is a bin of its own. Verilator numbers
-the bins of a list of ranges by their position in the list, so counter bin
-11 of the D2D build is ALIGN_LOSS, because POOL_GUARD has no bin, and link
-type bin 0 is IDLE. Counts are read
+direction, counter and interrupt source is a bin of its own. The counter and
+link type bins are named after the counter and the type, and the other bins
+are numbered from 0. Counts are read
 from the merged data, because ``get_coverage()`` returns 0 in Verilator. A
 counter counts when an APB read returns it nonzero, and an interrupt source
 fires when a read of INT_STATUS returns its bit set. The run fails when line

@@ -228,7 +228,12 @@ module azd_tb_cover
   if (!C2C) begin : g_d2d
     // link words, replay and sequence numbers
     covergroup cg_link_type with function sample (int index);
-      coverpoint index {bins link_type[] = {[AZD_LTYPE_IDLE : AZD_LTYPE_SEQ_SYNC]};}
+      coverpoint index {
+        bins idle = {AZD_LTYPE_IDLE};
+        bins retry_req = {AZD_LTYPE_RETRY_REQ};
+        bins replay_start = {AZD_LTYPE_REPLAY_START};
+        bins seq_sync = {AZD_LTYPE_SEQ_SYNC};
+      }
     endgroup
     cg_link_type link_type_cov = new;
     always @(posedge clk)
@@ -326,8 +331,24 @@ module azd_tb_cover
   if (C2C) begin : g_c2c_counters
     covergroup cg_counting with function sample (int index);
       coverpoint index {
-        bins counter[] = {[AZD_CNT_CRC24 : AZD_CNT_UNKNOWN], AZD_CNT_RETRAIN,
-                          [AZD_CNT_BLOCK_LOCK_LOSS : AZD_CNT_ERR_PKTS]};
+        bins crc24 = {AZD_CNT_CRC24};
+        bins framing = {AZD_CNT_FRAMING};
+        bins unknown = {AZD_CNT_UNKNOWN};
+        bins retrain = {AZD_CNT_RETRAIN};
+        bins block_lock_loss = {AZD_CNT_BLOCK_LOCK_LOSS};
+        bins mf_lock_loss = {AZD_CNT_MF_LOCK_LOSS};
+        bins scram_bad = {AZD_CNT_SCRAM_BAD};
+        bins crc32 = {AZD_CNT_CRC32};
+        bins align_loss = {AZD_CNT_ALIGN_LOSS};
+        bins phy_lock_loss = {AZD_CNT_PHY_LOCK_LOSS};
+        bins cal_timeout = {AZD_CNT_CAL_TIMEOUT};
+        bins peer_reset = {AZD_CNT_PEER_RESET};
+        bins degrade = {AZD_CNT_DEGRADE};
+        bins oob_crc4 = {AZD_CNT_OOB_CRC4};
+        bins skip_drop = {AZD_CNT_SKIP_DROP};
+        bins rx_pkts = {AZD_CNT_RX_PKTS};
+        bins tx_pkts = {AZD_CNT_TX_PKTS};
+        bins err_pkts = {AZD_CNT_ERR_PKTS};
       }
     endgroup
     cg_counting counting_cov = new;
@@ -336,9 +357,26 @@ module azd_tb_cover
   end else begin : g_d2d_counters
     covergroup cg_counting with function sample (int index);
       coverpoint index {
-        bins counter[] = {[AZD_CNT_CRC24 : AZD_CNT_RETRAIN],
-                          [AZD_CNT_BLOCK_LOCK_LOSS : AZD_CNT_DEGRADE],
-                          [AZD_CNT_SKIP_DROP : AZD_CNT_ERR_PKTS]};
+        bins crc24 = {AZD_CNT_CRC24};
+        bins framing = {AZD_CNT_FRAMING};
+        bins unknown = {AZD_CNT_UNKNOWN};
+        bins seq_gap = {AZD_CNT_SEQ_GAP};
+        bins replay = {AZD_CNT_REPLAY};
+        bins ack_timeout = {AZD_CNT_ACK_TIMEOUT};
+        bins retrain = {AZD_CNT_RETRAIN};
+        bins block_lock_loss = {AZD_CNT_BLOCK_LOCK_LOSS};
+        bins mf_lock_loss = {AZD_CNT_MF_LOCK_LOSS};
+        bins scram_bad = {AZD_CNT_SCRAM_BAD};
+        bins crc32 = {AZD_CNT_CRC32};
+        bins align_loss = {AZD_CNT_ALIGN_LOSS};
+        bins phy_lock_loss = {AZD_CNT_PHY_LOCK_LOSS};
+        bins cal_timeout = {AZD_CNT_CAL_TIMEOUT};
+        bins peer_reset = {AZD_CNT_PEER_RESET};
+        bins degrade = {AZD_CNT_DEGRADE};
+        bins skip_drop = {AZD_CNT_SKIP_DROP};
+        bins rx_pkts = {AZD_CNT_RX_PKTS};
+        bins tx_pkts = {AZD_CNT_TX_PKTS};
+        bins err_pkts = {AZD_CNT_ERR_PKTS};
       }
     endgroup
     cg_counting counting_cov = new;
