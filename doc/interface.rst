@@ -254,6 +254,13 @@ channel, the completer issues them in that order, and responses return in
 the order the completer's AXI master receives them. Responses with different
 IDs can return in any order.
 
+Read data returns on ``s_axi`` beat for beat in the order in which the far
+memory returned it on ``m_axi``. The requester therefore interleaves the
+read data of different IDs exactly where the far memory did, and never
+elsewhere. A master that talks to a memory without read data interleaving
+sees none. Beats of one ID are in order, and RLAST is on beat ``ARLEN + 1``
+of every read.
+
 A transaction ends with SLVERR in these cases:
 
 * The far side is reset while the transaction is outstanding. Every
@@ -268,10 +275,12 @@ A transaction ends with SLVERR in these cases:
 A write ended with SLVERR still takes all its write data beats before the
 response. A read ended with SLVERR returns ``ARLEN + 1`` beats with RRESP
 SLVERR and RDATA zero. A read whose first beats have already been returned
-completes its remaining beats with SLVERR. Responses still held in the
-response buffer when the failure is seen are replaced by SLVERR too. SLVERR
-responses leave in the order the requests were accepted, and live responses
-wait until all of them have left.
+completes its remaining beats with SLVERR, and this holds for every read
+of every ID that was cut mid-way. Responses still held in the response
+buffer when the failure is seen are replaced by SLVERR too. SLVERR responses
+leave in the order the requests were accepted, the beats of one read
+without a beat of another read between them, and live responses wait until
+all of them have left.
 
 At a failure, requests not yet placed in the channel 64 transmit queue are
 dropped, and a write being placed completes its packet with WSTRB zero.
@@ -365,10 +374,14 @@ rises, and it never waits for AWREADY, so a memory may wait for write data befor
 it accepts the address. BREADY and RREADY are high while the response
 transmit queue has room.
 
-The completer requires read data interleaving depth 1: once the memory has
-returned the first beat of a read, it returns the beats of that read up to
-RLAST before any beat of another read. A read response leaves on the link as
-one packet, and packets of one channel cannot interleave.
+The memory may interleave the read data of different IDs at any depth, up
+to the 32 outstanding reads, with the beats of each ID in order as AXI4
+requires. RREADY does not depend on the interleaving. Each run of beats of
+one ID leaves on the link as its own packet (:doc:`link_format`), so no
+read is held back for another. The completer keeps the latest R beat until
+the next one arrives, unless it carries RLAST, because the ID of the next
+beat decides whether the packet ends. A write response waits while a read
+packet is open.
 
 The completer tags every response with the epoch and tag of its request.
 When the far side is reset, the completer drops the requests of the old

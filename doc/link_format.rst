@@ -459,33 +459,58 @@ Protocol channels
 -----------------
 
 Channels 64 to 66 carry D2D protocol traffic as packets in the same bursts.
-Each transaction or message is one packet.
+A request, a write response and a message are one packet each. A read
+response is one or more packets, each carrying a run of consecutive beats of
+that read.
 
-=============  ==============================================================
-Channel        Packet
-=============  ==============================================================
-64 AXI write   header, address, then per data beat 8 data words and 1 strobe
-               word
-64 AXI read    header, address
-65 write resp  header with BRESP
-65 read resp   header, then per data beat 8 data words and 1 response word
-66 doorbell    the 64-bit message as one word
-=============  ==============================================================
+=====================  ======================================================
+Channel                Packet
+=====================  ======================================================
+64 AXI write           header, address, then per data beat 8 data words and
+                       1 strobe word
+64 AXI read            header, address
+65 write resp          header with BRESP
+65 read resp, first    header with OFFSET 0, then per data beat 8 data words
+                       and 1 response word
+65 read resp, further  header with OFFSET above 0 and the RRESP and END of
+                       its first beat, then the 8 data words of that beat,
+                       then per later beat 8 data words and 1 response word
+66 doorbell            the 64-bit message as one word
+=====================  ======================================================
 
 ===========  =================================================================
 Word         Layout
 ===========  =================================================================
 header       63 write, 61:56 ID, 55:48 LEN, 47:45 SIZE, 44:43 BURST, 42 LOCK,
              41:38 CACHE, 37:35 PROT, 34:31 QOS, 30:28 EPOCH, 27:22 TAG,
-             1:0 BRESP
+             21:14 OFFSET, 2 END, 1:0 RESP
 address      47:0 address
 data         word ``j`` of a beat is ``xDATA[64j+63:64j]``
 strobe       63:0 WSTRB
-response     1:0 RRESP
+response     2 END, 1:0 RRESP
 ===========  =================================================================
 
 Header bits not named are 0. In a response SIZE to QOS are 0, and LEN is 0
-for a write. BRESP is 0 in a request and in a read response.
+for a write. In every packet of a read response LEN is the ARLEN of the read.
+OFFSET, END and RESP are 0 in a request and in a write response, except that
+RESP is BRESP in a write response.
+
+The completer ends a read response packet after the beat with RLAST and
+after a beat that the memory follows with a beat of another ID. A read whose
+beats arrive on ``m_axi`` with no beat of another ID between them is
+therefore one packet, and a split happens only where the memory interleaves.
+OFFSET is the number of the packet's first beat within the read, counted
+from 0. The packet with OFFSET 0 opens the read, and its header carries no
+beat, so its RESP and END are 0. In a further packet the header takes the
+place of the response word of its first beat and carries that beat's RRESP
+and END. END is 1 in the beat that ends its packet and 0 in every other
+beat, so it is 1 on the beat with RLAST.
+
+For example, a read of ID 5 with ARLEN 3, whose memory returns beats 0 and 1,
+then a beat of ID 9, then beats 2 and 3, is sent as two packets. The first is
+the header with OFFSET 0 and beats 0 and 1 (19 words, END 1 in the response
+word of beat 1). The second is the header with OFFSET 2 and END 0, the data
+words of beat 2, and beat 3 with END 1 in its response word (18 words).
 
 EPOCH and TAG keep requests and responses of one epoch or generation from
 being taken for those of another. In a request, EPOCH is the completer
@@ -504,8 +529,8 @@ a response packet whose first burst (the one that carries its header) was
 not received. A response with TAG 0 is taken as current.
 
 A write of ``n`` beats is ``2 + 9n`` words and a read request 2 words. A
-write response is 1 word and a read response of ``n`` beats ``1 + 9n`` words,
-which is the room the requester reserves for it.
+write response is 1 word and a read response of ``n`` beats ``1 + 9n`` words
+however it is split, which is the room the requester reserves for it.
 
 Out-of-band calendar
 --------------------
