@@ -46,7 +46,12 @@ module azd_axi_cpl_chk (
     input logic take_beat,
     input logic beat_last,
     input logic pq_wr_valid,
-    input logic pq_wr_ready
+    input logic pq_wr_ready,
+    input logic [1023:0] pq_wr_data,
+    input logic [4:0] pq_wr_words,
+    input logic pq_wr_last,
+    input logic r_pop,
+    input logic r_send
 );
 
   localparam int MaxOutstanding = 32;
@@ -93,8 +98,6 @@ module azd_axi_cpl_chk (
   int writes_open[64];
   int reads_open[64];
   int outstanding;
-  int read_busy;
-  int read_id;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,8 +105,6 @@ module azd_axi_cpl_chk (
       aw_held <= 0;
       w_beat <= 0;
       outstanding <= 0;
-      read_busy <= 0;
-      read_id <= 0;
       for (int i = 0; i < 64; i++) begin
         writes_open[i] <= 0;
         reads_open[i]  <= 0;
@@ -126,10 +127,6 @@ module azd_axi_cpl_chk (
       if (arvalid && arready) reads_open[arid] <= reads_open[arid] + 1;
       if (rvalid && rready && rlast)
         reads_open[rid] <= reads_open[rid] - 1 + int'(arvalid && arready && arid == rid);
-      if (rvalid && rready) begin
-        read_busy <= !rlast;
-        read_id   <= rid;
-      end
     end
   end
 
@@ -144,15 +141,113 @@ module azd_axi_cpl_chk (
   a_outstanding :
   assert property (outstanding <= MaxOutstanding);
 
-  // the memory answers only IDs it was given and returns one read at a time
+  // the memory answers only IDs it was given
   a_bid_known :
   assert property (bvalid && bready |-> writes_open[bid] > 0);
 
   a_rid_known :
   assert property (rvalid && rready |-> reads_open[rid] > 0);
 
-  a_r_no_interleave :
-  assert property (rvalid && read_busy != 0 |-> rid == read_id);
+  // the beat a queue write carries, decoded from the packet layout
+  logic pkt_open;
+  logic [5:0] pkt_id;
+  wire w_go = pq_wr_valid && pq_wr_ready;
+  wire [63:0] w_hdr = pq_wr_data[63:0];
+  wire w_b = w_go && !pkt_open && w_hdr[63];
+  wire w_r = w_go && !w_b;
+  wire w_opening = !pkt_open && (pq_wr_words == 5'd10);
+  wire w_hdr_led = !pkt_open;
+  wire [511:0] w_data = w_hdr_led ? pq_wr_data[64+:512] : pq_wr_data[0+:512];
+  wire [63:0] w_rsp = w_opening ? pq_wr_data[576+:64] : w_hdr_led ? {61'd0, w_hdr[2:0]} :
+      pq_wr_data[512+:64];
+
+  // read beats accepted and not yet sent or dropped, in m_axi order, with the lengths of the
+  // reads of each ID and the beats of the head one passed so far; the checks read the model
+  // before it takes the transfers of the cycle
+  typedef struct packed {
+    logic [5:0] id;
+    logic [511:0] data;
+    logic [1:0] resp;
+    logic last;
+  } r_beat_t;
+  r_beat_t r_wait[$];
+  int r_lens[64][$];
+  int r_sent[64];
+  r_beat_t head;
+  logic next_known;
+  logic next_other;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_wait.delete();
+      pkt_open <= 1'b0;
+      pkt_id   <= '0;
+      for (int i = 0; i < 64; i++) begin
+        r_lens[i].delete();
+        r_sent[i] = 0;
+      end
+    end else begin
+      head = (r_wait.size() > 0) ? r_wait[0] : '0;
+      next_known = (r_wait.size() > 1) || (rvalid && rready);
+      next_other = (r_wait.size() > 1) ? (r_wait[1].id != head.id) : (rid != head.id);
+
+      // every accepted beat leaves on channel 65 exactly once, in m_axi order, unless dropped
+      a_r_held :
+      assert (r_wait.size() <= 2);
+      a_r_send_pops :
+      assert (r_send == w_r && (!r_send || r_pop));
+      if (w_r) begin
+        a_r_sent_once :
+        assert (r_wait.size() > 0 && w_data == head.data && w_rsp[1:0] == head.resp);
+        a_r_words :
+        assert (pq_wr_words == (w_opening ? 5'd10 : 5'd9));
+
+        // a packet holds one read, and its header names it
+        if (pkt_open) begin
+          a_r_pkt_id :
+          assert (head.id == pkt_id);
+        end else begin
+          a_r_hdr :
+          assert (w_hdr[61:56] == head.id && !w_hdr[63] && int'(w_hdr[21:14]) == r_sent[head.id] &&
+                  w_opening == (w_hdr[21:14] == 8'd0) && r_lens[head.id].size() > 0 &&
+                  int'(w_hdr[55:48]) == r_lens[head.id][0]);
+        end
+
+        // a packet ends at RLAST or before a beat of another ID, and END marks its last beat
+        a_r_end_known :
+        assert (head.last || next_known);
+        a_r_end :
+        assert (pq_wr_last == (head.last || next_other) && w_rsp[2] == pq_wr_last &&
+                w_rsp[63:3] == 61'd0);
+      end
+
+      // a write response never breaks a read packet
+      if (w_b) begin
+        a_b_word :
+        assert (pq_wr_words == 5'd1 && pq_wr_last);
+      end
+
+      if (arvalid && arready) r_lens[arid].push_back(int'(arlen));
+      if (r_pop && r_wait.size() > 0) begin
+        if (head.last) begin
+          r_sent[head.id] = 0;
+          if (r_lens[head.id].size() > 0) void'(r_lens[head.id].pop_front());
+        end else r_sent[head.id]++;
+        void'(r_wait.pop_front());
+      end
+      if (rvalid && rready) r_wait.push_back({rid, rdata, rresp, rlast});
+      if (w_go) begin
+        pkt_open <= !pq_wr_last;
+        if (!pkt_open) pkt_id <= w_hdr[61:56];
+      end
+    end
+  end
+
+  c_r_split :
+  cover property (w_r && w_hdr_led && !w_opening);
+
+  c_r_split_reset :
+  cover property (peer_reset && pkt_open);
 
   // the request stream parses into whole packets
   a_read_ends :
@@ -227,5 +322,10 @@ bind azd_axi_cpl azd_axi_cpl_chk u_axi_cpl_chk (
     .take_beat(cp_take_beat),
     .beat_last(cp_beat_last),
     .pq_wr_valid(pq_wr_valid),
-    .pq_wr_ready(pq_wr_ready)
+    .pq_wr_ready(pq_wr_ready),
+    .pq_wr_data(pq_wr_data),
+    .pq_wr_words(pq_wr_words),
+    .pq_wr_last(pq_wr_last),
+    .r_pop(rc_pop),
+    .r_send(rs_r_go)
 );

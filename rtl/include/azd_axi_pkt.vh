@@ -10,12 +10,19 @@ localparam integer AZD_HDR_PROT_LO = 35;
 localparam integer AZD_HDR_QOS_LO = 31;
 localparam integer AZD_HDR_EPOCH_LO = 28;
 localparam integer AZD_HDR_TAG_LO = 22;
+localparam integer AZD_HDR_OFFSET_LO = 14;
+localparam integer AZD_HDR_END = 2;
 localparam integer AZD_HDR_RESP_LO = 0;
+
+// read response word of a beat
+localparam integer AZD_RSP_END = 2;
+localparam integer AZD_RSP_RESP_LO = 0;
 
 // field widths
 localparam integer AZD_HDR_EPOCH_W = 3;
 localparam integer AZD_HDR_GEN_W = 3;
 localparam integer AZD_HDR_TAG_W = 6;
+localparam integer AZD_HDR_OFFSET_W = 8;
 
 // packet sizes in words
 localparam integer AZD_PKT_REQ_WORDS = 2;

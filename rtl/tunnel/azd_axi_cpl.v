@@ -90,6 +90,8 @@ module azd_axi_cpl (
   // the requester's epoch and tag, returned unchanged in the response header
   localparam integer HDR_ECHO = AZD_HDR_TAG_LO;
   localparam integer ECHO_W = AZD_HDR_EPOCH_LO + AZD_HDR_EPOCH_W - AZD_HDR_TAG_LO;
+  localparam integer HDR_OFFSET = AZD_HDR_OFFSET_LO;
+  localparam integer OFFSET_W = AZD_HDR_OFFSET_W;
 
   // request record
   localparam integer RQ_WRITE = 0;
@@ -516,6 +518,7 @@ module azd_axi_cpl (
   reg [SLOTS-1:0] tr_stale;
   reg [LEN_W-1:0] tr_len[0:SLOTS-1];
   reg [ECHO_W-1:0] tr_echo[0:SLOTS-1];
+  reg [OFFSET_W-1:0] tr_beat[0:SLOTS-1];
   reg [SLOT_W-1:0] tr_next[0:SLOTS-1];
   reg [LISTS-1:0] ls_busy;
   reg [SLOT_W-1:0] ls_head[0:LISTS-1];
@@ -547,11 +550,34 @@ module azd_axi_cpl (
   wire rs_b_want = bc_have && !bl_stale;
   wire rs_send_ok = pq_wr_ready && !lm_peer_reset;
   wire rs_b_send = rs_b_want && rs_send_ok && !rs_open;
-  wire rs_r_go = rc_have && rs_send_ok && (rs_open || (!rl_stale && !rs_b_want));
+
+  // a beat waits for the next one unless it ends its read, since only the next beat's ID
+  // tells whether the packet ends with it
+  wire [ID_W-1:0] rc_second_id = rc_mem[!rc_rd][0+:ID_W];
+  wire rc_next_v = (rc_count == 2'd2) || rc_push;
+  wire [ID_W-1:0] rc_next_id = (rc_count == 2'd2) ? rc_second_id : m_axi_rid;
+  wire rs_r_end = rc_last || (rc_next_id != rc_id);
+  wire rs_r_known = rc_last || rc_next_v;
+  wire rs_r_go = rc_have && rs_r_known && rs_send_ok && (rs_open || (!rl_stale && !rs_b_want));
   assign bc_pop = (bc_have && bl_stale) || rs_b_send;
   assign rc_pop = (rc_have && rl_stale && !rs_open) || rs_r_go;
   wire bl_done = bc_pop;
   wire rl_done = rc_pop && rc_last;
+
+  // the header of a further packet of a read stands in for the response word of its first beat
+  wire [OFFSET_W-1:0] rl_offset = tr_beat[rl_slot];
+  wire rs_r_first = (rl_offset == {OFFSET_W{1'b0}});
+  wire [AZD_WORD_W-1:0] rs_rsp_word = {{AZD_WORD_W - 3{1'b0}}, rs_r_end, rc_resp};
+  reg [AZD_WORD_W-1:0] rs_r_hdr;
+
+  always @* begin
+    rs_r_hdr = {AZD_WORD_W{1'b0}};
+    rs_r_hdr[HDR_ID+:ID_W] = rc_id;
+    rs_r_hdr[HDR_LEN+:LEN_W] = rl_len;
+    rs_r_hdr[HDR_ECHO+:ECHO_W] = rl_echo;
+    rs_r_hdr[HDR_OFFSET+:OFFSET_W] = rl_offset;
+    if (!rs_r_first) rs_r_hdr[2:0] = rs_rsp_word[2:0];
+  end
 
   always @* begin
     pq_wr_valid = 1'b0;
@@ -560,17 +586,19 @@ module azd_axi_cpl (
     pq_wr_last  = 1'b0;
     if (rs_r_go) begin
       pq_wr_valid = 1'b1;
-      pq_wr_last  = rc_last;
+      pq_wr_last  = rs_r_end;
       if (rs_open) begin
         pq_wr_data[0+:DATA_W] = rc_data;
-        pq_wr_data[DATA_W+:AZD_WORD_W] = {{AZD_WORD_W - 2{1'b0}}, rc_resp};
+        pq_wr_data[DATA_W+:AZD_WORD_W] = rs_rsp_word;
+        pq_wr_words = BEAT_WORDS[N_W-1:0];
+      end else if (!rs_r_first) begin
+        pq_wr_data[0+:AZD_WORD_W] = rs_r_hdr;
+        pq_wr_data[AZD_WORD_W+:DATA_W] = rc_data;
         pq_wr_words = BEAT_WORDS[N_W-1:0];
       end else begin
-        pq_wr_data[HDR_ID+:ID_W] = rc_id;
-        pq_wr_data[HDR_LEN+:LEN_W] = rl_len;
-        pq_wr_data[HDR_ECHO+:ECHO_W] = rl_echo;
+        pq_wr_data[0+:AZD_WORD_W] = rs_r_hdr;
         pq_wr_data[AZD_WORD_W+:DATA_W] = rc_data;
-        pq_wr_data[AZD_WORD_W+DATA_W+:AZD_WORD_W] = {{AZD_WORD_W - 2{1'b0}}, rc_resp};
+        pq_wr_data[AZD_WORD_W+DATA_W+:AZD_WORD_W] = rs_rsp_word;
         pq_wr_words = BEAT_WORDS[N_W-1:0] + 1'b1;
       end
     end else if (rs_b_send) begin
@@ -600,7 +628,7 @@ module azd_axi_cpl (
     end else begin
       tr_count <= tr_count + {{SLOT_W{1'b0}}, is_go} - {{SLOT_W{1'b0}}, bl_done} -
           {{SLOT_W{1'b0}}, rl_done};
-      if (rs_r_go) rs_open <= !rc_last;
+      if (rs_r_go) rs_open <= !rs_r_end;
       if (lm_peer_reset) tr_stale <= tr_valid;
       if (bl_done) begin
         tr_valid[bl_slot] <= 1'b0;
@@ -619,11 +647,13 @@ module azd_axi_cpl (
   end
 
   always @(posedge clk) begin
+    if (rs_r_go) tr_beat[rl_slot] <= rl_offset + 1'b1;
     if (bl_done && (ls_tail[bl_list] != bl_slot)) ls_head[bl_list] <= tr_next[bl_slot];
     if (rl_done && (ls_tail[rl_list] != rl_slot)) ls_head[rl_list] <= tr_next[rl_slot];
     if (is_go) begin
       tr_len[tr_free]  <= rq_head[RQ_LEN+:LEN_W];
       tr_echo[tr_free] <= rq_head[RQ_ECHO+:ECHO_W];
+      tr_beat[tr_free] <= {OFFSET_W{1'b0}};
       ls_tail[is_list] <= tr_free;
       if (is_empty) ls_head[is_list] <= tr_free;
       else tr_next[is_tail] <= tr_free;

@@ -69,7 +69,7 @@ module azd_axi_req_rsp (
   input wire [SEQ_W-1:0] pk_wr_done;
   input wire [AZD_HDR_TAG_W-1:0] rs_tag;
   input wire [NW_W-1:0] pb_rd_avail;
-  // a beat of a read response is the first nine words, so the rest of the head is not read
+  // a read beat takes at most the first ten words, so the rest of the head is not read
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AZD_BEAT_W-1:0] pb_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -197,7 +197,6 @@ module azd_axi_req_rsp (
   reg [1:0] wk_state_q;
   reg [RING_W:0] wk_ptr_q;
   reg [RING_W:0] wk_end_q;
-  reg [LEN_W-1:0] wk_beat_q;
 
   // retire the oldest entry once it has completed
   wire [RING_W-1:0] rh = ring_head_q[RING_W-1:0];
@@ -222,6 +221,7 @@ module azd_axi_req_rsp (
   // response parser
   localparam [0:0] PS_HDR = 1'b0;
   localparam [0:0] PS_DATA = 1'b1;
+  localparam [NW_W-1:0] POP_OPEN = POP_BEAT + POP_HDR;
 
   reg p_state_q;
   reg [BEATS_W-1:0] p_left_q;
@@ -229,13 +229,12 @@ module azd_axi_req_rsp (
   reg p_rel_q;
   reg [ID_W-1:0] p_id_q;
   reg [1:0] p_hold_q;
-  reg [BEATS_W-1:0] fill_left_q;
-  reg [ID_W-1:0] fill_id_q;
 
   wire [AZD_WORD_W-1:0] p_hdr = pb_rd_data[AZD_WORD_W-1:0];
   wire p_hdr_write = p_hdr[AZD_HDR_WRITE];
   wire [ID_W-1:0] p_hdr_id = p_hdr[AZD_HDR_ID_LO+:ID_W];
   wire [LEN_W-1:0] p_hdr_len = p_hdr[AZD_HDR_LEN_LO+:LEN_W];
+  wire [LEN_W-1:0] p_hdr_offset = p_hdr[AZD_HDR_OFFSET_LO+:AZD_HDR_OFFSET_W];
   wire [1:0] p_hdr_resp = p_hdr[AZD_HDR_RESP_LO+:2];
   wire [AZD_HDR_TAG_W-1:0] p_hdr_tag = p_hdr[AZD_HDR_TAG_LO+:AZD_HDR_TAG_W];
   // tag 0 is never sent, and a response that carries it is taken as current
@@ -244,51 +243,42 @@ module azd_axi_req_rsp (
   // responses to requests of an earlier own epoch had no reservation in this buffer
   wire p_hdr_rel = p_hdr_untagged ||
       (p_hdr_tag[AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] == rs_tag[AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W]);
-  wire [1:0] p_beat_resp = pb_rd_data[AZD_PKT_DATA_WORDS*AZD_WORD_W+:2];
+
+  // a read packet with offset 0 opens the read, and its header is taken with the first beat;
+  // the header of a later packet stands in for the response word of its first beat
+  wire p_at_hdr = (p_state_q == PS_HDR);
+  wire p_hdr_first = (p_hdr_offset == {LEN_W{1'b0}});
+  wire [NW_W-1:0] p_r_words = (p_at_hdr && p_hdr_first) ? POP_OPEN : POP_BEAT;
+  wire [AZD_WORD_W-1:0] p_rsp_word = !p_at_hdr ? pb_rd_data[AZD_PKT_DATA_WORDS*AZD_WORD_W+:AZD_WORD_W] :
+      p_hdr_first ? pb_rd_data[(AZD_PKT_DATA_WORDS+1)*AZD_WORD_W+:AZD_WORD_W] : p_hdr;
+  wire [RDATA_W-1:0] p_beat_data = p_at_hdr ? pb_rd_data[AZD_WORD_W+:RDATA_W] : pb_rd_data[0+:RDATA_W];
+  wire [1:0] p_beat_resp = p_rsp_word[AZD_RSP_RESP_LO+:2];
+  wire p_beat_end = p_rsp_word[AZD_RSP_END];
+  wire [BEATS_W-1:0] p_beat_left = p_at_hdr ? {1'b0, p_hdr_len} + 1'b1 - {1'b0, p_hdr_offset} : p_left_q;
+  wire p_beat_rlast = (p_beat_left == {{(BEATS_W - 1) {1'b0}}, 1'b1});
+  wire p_beat_live = p_at_hdr ? p_hdr_live : p_live_q;
+  wire [ID_W-1:0] p_beat_id = p_at_hdr ? p_hdr_id : p_id_q;
 
   // live responses wait while the error walk owns the response channels
-  wire p_block = ev_fail || (wk_state_q != WK_IDLE) || (fill_left_q != {BEATS_W{1'b0}});
+  wire p_block = ev_fail || (wk_state_q != WK_IDLE);
   wire p_go = (p_hold_q == 2'd0) && !ev_peer;
-  wire p_hdr_v = p_go && (p_state_q == PS_HDR) && (pb_rd_avail != {NW_W{1'b0}});
-  wire p_beat_v = p_go && (p_state_q == PS_DATA) && (pb_rd_avail >= POP_BEAT);
+  wire p_hdr_v = p_go && p_at_hdr && (pb_rd_avail != {NW_W{1'b0}});
+  wire p_beat_v = p_go && !(p_at_hdr && p_hdr_write) && (pb_rd_avail >= p_r_words);
 
   wire p_b_take = p_hdr_v && p_hdr_write && (!p_hdr_live || (!p_block && bq_room));
-  wire p_r_take = p_hdr_v && !p_hdr_write && (!p_hdr_live || !p_block);
-  wire p_d_take = p_beat_v && (!p_live_q || (!p_block && rq_room));
+  wire p_d_take = p_beat_v && (!p_beat_live || (!p_block && rq_room));
   wire p_push_b = p_b_take && p_hdr_live;
-  wire p_push_r = p_d_take && p_live_q;
+  wire p_push_r = p_d_take && p_beat_live;
 
   always @* begin
     pb_rd_pop = {NW_W{1'b0}};
-    if (p_b_take || p_r_take) pb_rd_pop = POP_HDR;
-    else if (p_d_take) pb_rd_pop = POP_BEAT;
+    if (p_b_take) pb_rd_pop = POP_HDR;
+    else if (p_d_take) pb_rd_pop = p_r_words;
   end
 
-  assign rs_release = ((p_b_take || p_r_take) ? p_hdr_rel : p_rel_q) ? pb_rd_pop : {NW_W{1'b0}};
+  assign rs_release = (p_at_hdr ? p_hdr_rel : p_rel_q) ? pb_rd_pop : {NW_W{1'b0}};
 
-  reg p_state_d;
-  reg [BEATS_W-1:0] p_left_d;
-  reg p_live_d;
-  reg [ID_W-1:0] p_id_d;
-
-  always @* begin
-    p_state_d = p_state_q;
-    p_left_d = p_left_q;
-    p_live_d = p_live_q;
-    p_id_d = p_id_q;
-    if (p_r_take) begin
-      p_state_d = PS_DATA;
-      p_left_d = {1'b0, p_hdr_len} + 1'b1;
-      p_live_d = p_hdr_live;
-      p_id_d = p_hdr_id;
-    end else if (p_d_take) begin
-      p_left_d = p_left_q - 1'b1;
-      if (p_left_q == {{(BEATS_W - 1) {1'b0}}, 1'b1}) p_state_d = PS_HDR;
-    end
-  end
-
-  // a failure ends the read being returned with error beats; the rest of its packet is
-  // still read and dropped, except after a peer reset, which empties the buffer
+  // a failure drops the rest of the packet being read; the error walk answers its read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p_state_q <= PS_HDR;
@@ -297,24 +287,24 @@ module azd_axi_req_rsp (
       p_rel_q <= 1'b0;
       p_id_q <= {ID_W{1'b0}};
       p_hold_q <= 2'd0;
-      fill_left_q <= {BEATS_W{1'b0}};
-      fill_id_q <= {ID_W{1'b0}};
     end else begin
-      p_state_q <= ev_peer ? PS_HDR : p_state_d;
-      p_left_q  <= p_left_d;
-      p_live_q  <= p_live_d && !ev_fail;
-      if (p_r_take) p_rel_q <= p_hdr_rel;
-      p_id_q <= p_id_d;
+      if (ev_peer) p_state_q <= PS_HDR;
+      else if (p_d_take) p_state_q <= (p_beat_rlast || p_beat_end) ? PS_HDR : PS_DATA;
+      if (p_d_take) p_left_q <= p_beat_left - 1'b1;
+      if (p_d_take && p_at_hdr) begin
+        p_live_q <= p_hdr_live && !ev_fail;
+        p_rel_q  <= p_hdr_rel;
+        p_id_q   <= p_hdr_id;
+      end else if (ev_fail) begin
+        p_live_q <= 1'b0;
+      end
       if (ev_peer) p_hold_q <= 2'd2;
       else if (p_hold_q != 2'd0) p_hold_q <= p_hold_q - 1'b1;
-      if (ev_fail && (p_state_d == PS_DATA) && p_live_d) begin
-        fill_left_q <= p_left_d;
-        fill_id_q   <= p_id_d;
-      end else if (fill_left_q != {BEATS_W{1'b0}} && rq_room) begin
-        fill_left_q <= fill_left_q - 1'b1;
-      end
     end
   end
+
+  // beats returned of the read at the head of each ID, for the error walk
+  reg [LEN_W-1:0] r_beats_q[0:IDS-1];
 
   // error walk over the transactions open at a failure, and those taken while failed
   wire [RING_W-1:0] wp = wk_ptr_q[RING_W-1:0];
@@ -329,19 +319,17 @@ module azd_axi_req_rsp (
   wire wk_skip = wk_run && !wk_open;
   wire wk_push_b = wk_run && wk_open && wk_wr && wk_data_taken && bq_room;
   wire wk_push_r = wk_run && wk_open && !wk_wr && rq_room;
-  wire wk_r_last = wk_beat_q == wk_len;
+  wire wk_r_last = r_beats_q[wk_id] == wk_len;
   wire wk_adv = wk_skip || wk_push_b || (wk_push_r && wk_r_last);
-  wire wk_drained = (fill_left_q == {BEATS_W{1'b0}}) && (rq_cnt_q == 2'd0) && (bq_cnt_q == 2'd0);
+  wire wk_drained = (rq_cnt_q == 2'd0) && (bq_cnt_q == 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wk_state_q <= WK_IDLE;
       wk_ptr_q   <= {(RING_W + 1) {1'b0}};
       wk_end_q   <= {(RING_W + 1) {1'b0}};
-      wk_beat_q  <= {LEN_W{1'b0}};
     end else begin
       if (wk_adv) wk_ptr_q <= wk_ptr_q + 1'b1;
-      if (wk_push_r) wk_beat_q <= wk_r_last ? {LEN_W{1'b0}} : wk_beat_q + 1'b1;
       case (wk_state_q)
         WK_WAIT: if (wk_drained) wk_state_q <= WK_RUN;
         WK_RUN:  if ((wk_ptr_q == wk_end_q) && !lm_link_fail) wk_state_q <= WK_IDLE;
@@ -361,15 +349,21 @@ module azd_axi_req_rsp (
   end
 
   // read beat and write response sources
-  wire fill_push = (fill_left_q != {BEATS_W{1'b0}}) && rq_room;
-  wire rq_push = p_push_r || fill_push || wk_push_r;
-  wire [R_W-1:0] rq_in = p_push_r ?
-      {pb_rd_data[RDATA_W-1:0], p_id_q, p_beat_resp, p_left_q == {{(BEATS_W - 1) {1'b0}}, 1'b1}} :
-      fill_push ? {{RDATA_W{1'b0}}, fill_id_q, AZD_RESP_SLVERR,
-                   fill_left_q == {{(BEATS_W - 1) {1'b0}}, 1'b1}} :
+  wire rq_push = p_push_r || wk_push_r;
+  wire [ID_W-1:0] rq_in_id = p_push_r ? p_beat_id : wk_id;
+  wire rq_in_last = p_push_r ? p_beat_rlast : wk_r_last;
+  wire [R_W-1:0] rq_in = p_push_r ? {p_beat_data, p_beat_id, p_beat_resp, p_beat_rlast} :
       {{RDATA_W{1'b0}}, wk_id, AZD_RESP_SLVERR, wk_r_last};
   wire bq_push = p_push_b || wk_push_b;
   wire [B_W-1:0] bq_in = p_push_b ? {p_hdr_id, p_hdr_resp} : {wk_id, AZD_RESP_SLVERR};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < IDS; i = i + 1) r_beats_q[i] <= {LEN_W{1'b0}};
+    end else if (rq_push) begin
+      r_beats_q[rq_in_id] <= rq_in_last ? {LEN_W{1'b0}} : r_beats_q[rq_in_id] + 1'b1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -108,6 +108,7 @@ module tb;
   int ready_permille;
   int queue_permille;
   int count;
+  int interleave;
 
   task automatic fail(string msg);
     errors++;
@@ -303,11 +304,33 @@ module tb;
   endtask
   bit   last_eop;
 
-  // memory: random ready, responses in order, one read at a time
+  // memory: random ready, write responses in order, and the reads of up to interleave IDs
+  // interleaved beat by beat, each ID in order
+  typedef struct {
+    int id;
+    int beat;
+    bit last;
+  } r_beat_t;
   req_t b_queue  [$];
   req_t r_queue  [$];
-  int   r_beat;
+  int r_beats_sent[$];
+  r_beat_t r_order[$];
+  r_beat_t r_driven;
+  int r_last_id;
   int   w_beat;
+
+  function automatic int pick_read();
+    int cand[$];
+    bit seen[64];
+    if (interleave <= 1) return 0;
+    for (int i = 0; i < r_queue.size() && cand.size() < interleave; i++)
+      if (!seen[r_queue[i].id]) begin
+        seen[r_queue[i].id] = 1;
+        cand.push_back(i);
+      end
+    foreach (cand[k]) if (r_queue[cand[k]].id == r_last_id && $urandom_range(999) < 400) return cand[k];
+    return cand[$urandom_range(cand.size() - 1)];
+  endfunction
   always @(posedge clk) begin
     if (rst_n) begin
       // write data may arrive once its address is presented, before AWREADY
@@ -323,6 +346,7 @@ module tb;
       if (arvalid && arready) begin
         ar_seen.push_back('{write: 0, id: arid, len: arlen, addr: araddr, tag: 0});
         r_queue.push_back('{write: 0, id: arid, len: arlen, addr: araddr, tag: 0});
+        r_beats_sent.push_back(0);
       end
       if (wvalid && wready) begin
         req_t head;
@@ -352,23 +376,29 @@ module tb;
         bresp <= 2'(b_queue[0].id);
         void'(b_queue.pop_front());
       end
+      if (rvalid && rready) r_order.push_back(r_driven);
       if (!rvalid || rready) begin
         if (r_queue.size() > 0 && $urandom_range(999) < ready_permille) begin
+          int k;
+          int beat;
+          k = pick_read();
+          beat = r_beats_sent[k];
           rvalid <= 1;
-          rid <= 6'(r_queue[0].id);
-          rdata <= line(r_queue[0].addr + 64 * r_beat);
-          rresp <= 2'(r_beat);
-          rlast <= (r_beat == r_queue[0].len);
-          if (r_beat == r_queue[0].len) begin
-            void'(r_queue.pop_front());
-            r_beat = 0;
-          end else r_beat++;
+          rid <= 6'(r_queue[k].id);
+          rdata <= line(r_queue[k].addr + 64 * beat);
+          rresp <= 2'(beat);
+          rlast <= (beat == r_queue[k].len);
+          r_driven = '{id: r_queue[k].id, beat: beat, last: beat == r_queue[k].len};
+          r_last_id = r_queue[k].id;
+          if (beat == r_queue[k].len) begin
+            r_queue.delete(k);
+            r_beats_sent.delete(k);
+          end else r_beats_sent[k]++;
         end else rvalid <= 0;
       end
     end else begin
       bvalid <= 0;
       rvalid <= 0;
-      r_beat = 0;
       w_beat = 0;
     end
     awready <= $urandom_range(999) < ready_permille;
@@ -377,22 +407,36 @@ module tb;
     pq_wr_ready <= $urandom_range(999) < queue_permille;
   end
 
-  // expected response stream, built from the reference memory in request order per ID
+  // response words as written, with the packet ends; a response is counted once its last
+  // packet ends, every write of a read packet carrying one beat
   longint unsigned got[$];
+  bit got_eop[$];
   int packets_seen;
   bit in_packet;
   int new_seen;
   int reset_cycle;
+  int pkt_left;
+  bit pkt_new;
+  int further_packets;
   always @(posedge clk) begin
     if (rst_n && pq_wr_valid && pq_wr_ready) begin
-      for (int i = 0; i < pq_wr_words; i++) got.push_back(pq_wr_data[64*i+:64]);
+      for (int i = 0; i < pq_wr_words; i++) begin
+        got.push_back(pq_wr_data[64*i+:64]);
+        got_eop.push_back(pq_wr_last && i == pq_wr_words - 1);
+      end
       if (!in_packet) begin
-        if (pq_wr_data[27:22] >= 6'd32) new_seen++;
-        else if (reset_cycle != 0 && cycle > reset_cycle + 1)
+        if (!pq_wr_data[63] && pq_wr_data[21:14] != 0) further_packets++;
+        pkt_new  = pq_wr_data[27:22] >= 6'd32;
+        pkt_left = pq_wr_data[63] ? 1 : int'(pq_wr_data[55:48]) + 1 - int'(pq_wr_data[21:14]);
+        if (!pkt_new && reset_cycle != 0 && cycle > reset_cycle + 1)
           fail($sformatf("response of the old epoch started after it: %h", pq_wr_data[63:0]));
       end
+      pkt_left--;
       in_packet = !pq_wr_last;
-      if (pq_wr_last) packets_seen++;
+      if (pq_wr_last && pkt_left == 0) begin
+        packets_seen++;
+        if (pkt_new) new_seen++;
+      end
     end
   end
 
@@ -421,23 +465,39 @@ module tb;
     end
   end
 
-  // check every response packet against the request list, per direction and ID in order
+  // check every response packet against the request list, per direction and ID in order, and
+  // the read beats against the order in which the memory returned them
   task automatic check_responses();
     req_t pending_w[$], pending_r[$];
+    int r_got[$];
+    longint unsigned pkt[$];
     longint unsigned hdr;
+    longint unsigned rsp;
+    bit [511:0] d;
     int idx;
+    int pos;
+    int b;
+    bit ends;
     foreach (sent[i])
       if (mode == 3 && sent[i].tag < 32) continue;
       else if (sent[i].write) pending_w.push_back(sent[i]);
-      else pending_r.push_back(sent[i]);
-    while (got.size() > 0) begin
-      hdr = got.pop_front();
-      idx = -1;
-      if (mode == 3 && hdr[27:22] < 6'd32) begin
-        if (!hdr[63])
-          for (int i = 0; i < 9 * (hdr[55:48] + 1) && got.size() > 0; i++) void'(got.pop_front());
-        continue;
+      else begin
+        pending_r.push_back(sent[i]);
+        r_got.push_back(0);
       end
+    while (got.size() > 0) begin
+      pkt.delete();
+      do begin
+        ends = got_eop.pop_front();
+        pkt.push_back(got.pop_front());
+      end while (!ends && got.size() > 0);
+      if (!ends) begin
+        fail("response packet cut short");
+        return;
+      end
+      hdr = pkt[0];
+      idx = -1;
+      if (mode == 3 && hdr[27:22] < 6'd32) continue;
       if (hdr[63]) begin
         foreach (pending_w[i]) if (idx < 0 && pending_w[i].id == hdr[61:56]) idx = i;
         if (idx < 0) begin
@@ -452,32 +512,65 @@ module tb;
                pending_w[idx].tag
                ));
         if (hdr[1:0] != 2'(pending_w[idx].id)) fail("BRESP not returned");
+        if (pkt.size() != 1) fail("write response longer than one word");
         pending_w.delete(idx);
-      end else begin
-        foreach (pending_r[i]) if (idx < 0 && pending_r[i].id == hdr[61:56]) idx = i;
-        if (idx < 0) begin
-          fail($sformatf("read response %h without request", hdr));
-          return;
+        continue;
+      end
+      foreach (pending_r[i]) if (idx < 0 && pending_r[i].id == hdr[61:56]) idx = i;
+      if (idx < 0) begin
+        fail($sformatf("read response %h without request", hdr));
+        return;
+      end
+      if (hdr[55:48] != 8'(pending_r[idx].len)) fail("read response LEN");
+      if (hdr[27:22] != 6'(pending_r[idx].tag)) fail("read response tag");
+      if (int'(hdr[21:14]) != r_got[idx])
+        fail($sformatf("read packet of ID %0d has OFFSET %0d after %0d beats", pending_r[idx].id,
+                       hdr[21:14], r_got[idx]));
+      if (hdr[21:14] == 0 && hdr[2:0] != 0) fail("opening read header carries a response");
+      b   = r_got[idx];
+      pos = 1;
+      forever begin
+        if (b > pending_r[idx].len) begin
+          fail($sformatf("read packet of ID %0d runs past RLAST", pending_r[idx].id));
+          break;
         end
-        if (hdr[55:48] != 8'(pending_r[idx].len)) fail("read response LEN");
-        if (hdr[27:22] != 6'(pending_r[idx].tag)) fail("read response tag");
-        for (int b = 0; b <= pending_r[idx].len; b++) begin
-          bit [511:0] d;
-          if (got.size() < 9) begin
-            fail("read response cut short");
-            return;
-          end
-          for (int j = 0; j < 8; j++) d[64*j+:64] = got.pop_front();
-          if (d != line(pending_r[idx].addr + 64 * b))
-            fail($sformatf("read data of ID %0d beat %0d", pending_r[idx].id, b));
-          begin
-            longint unsigned word;
-            word = got.pop_front();
-            if (word != 64'(b % 4))
-              fail($sformatf("RRESP word %h on beat %0d of ID %0d", word, b, pending_r[idx].id));
-          end
+        if (pos + ((pos == 1 && b != 0) ? 8 : 9) > pkt.size()) begin
+          fail($sformatf("read packet of ID %0d ends inside a beat", pending_r[idx].id));
+          break;
         end
+        for (int j = 0; j < 8; j++) d[64*j+:64] = pkt[pos+j];
+        if (pos == 1 && b != 0) begin
+          rsp = {61'd0, hdr[2:0]};
+          pos += 8;
+        end else begin
+          rsp = pkt[pos+8];
+          pos += 9;
+        end
+        if (d != line(pending_r[idx].addr + 64 * b))
+          fail($sformatf("read data of ID %0d beat %0d", pending_r[idx].id, b));
+        if (rsp[1:0] != 2'(b % 4) || rsp[63:3] != 0)
+          fail($sformatf("response word %h on beat %0d of ID %0d", rsp, b, pending_r[idx].id));
+        if (rsp[2] != (pos == pkt.size()))
+          fail($sformatf("END %0d on beat %0d of ID %0d, %0d words of the packet left", rsp[2], b,
+                         pending_r[idx].id, pkt.size() - pos));
+        if (mode != 3) begin
+          if (r_order.size() == 0 || r_order[0].id != pending_r[idx].id || r_order[0].beat != b)
+            fail($sformatf("beat %0d of ID %0d sent out of the order of m_axi", b,
+                           pending_r[idx].id));
+          else void'(r_order.pop_front());
+        end
+        b++;
+        if (pos == pkt.size()) break;
+      end
+      // a packet ends at RLAST or where the memory turned to another ID
+      if (mode != 3 && b <= pending_r[idx].len && r_order.size() > 0 &&
+          r_order[0].id == pending_r[idx].id)
+        fail($sformatf("read packet of ID %0d ends on beat %0d with the next beat its own", 
+                       pending_r[idx].id, b - 1));
+      r_got[idx] = b;
+      if (b > pending_r[idx].len) begin
         pending_r.delete(idx);
+        r_got.delete(idx);
       end
     end
     if (pending_w.size() != 0 || pending_r.size() != 0)
@@ -492,6 +585,8 @@ module tb;
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
     if (!$value$plusargs("ready_permille=%d", ready_permille)) ready_permille = 1000;
     if (!$value$plusargs("queue_permille=%d", queue_permille)) queue_permille = 1000;
+    if (!$value$plusargs("interleave=%d", interleave)) interleave = 1;
+    r_last_id = -1;
     errors = 0;
     packets_seen = 0;
     cycle = 0;
@@ -609,7 +704,9 @@ module tb;
       if (stale_count == 0) fail("no request to refuse");
       $display("%0d requests refused", stale_count);
     end
-    $display("%0d requests answered", packets_seen);
+    $display("%0d requests answered, %0d read packets continue a read", packets_seen,
+             further_packets);
+    if (interleave > 1 && further_packets == 0) fail("no read was split");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
