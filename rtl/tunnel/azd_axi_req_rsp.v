@@ -267,6 +267,7 @@ module azd_axi_req_rsp (
 
   wire p_b_take = p_hdr_v && p_hdr_write && (!p_hdr_live || (!p_block && bq_room));
   wire p_d_take = p_beat_v && (!p_beat_live || (!p_block && rq_room));
+  wire p_r_take = p_d_take && p_at_hdr;
   wire p_push_b = p_b_take && p_hdr_live;
   wire p_push_r = p_d_take && p_beat_live;
 
@@ -276,7 +277,7 @@ module azd_axi_req_rsp (
     else if (p_d_take) pb_rd_pop = p_r_words;
   end
 
-  assign rs_release = (p_at_hdr ? p_hdr_rel : p_rel_q) ? pb_rd_pop : {NW_W{1'b0}};
+  assign rs_release = ((p_b_take || p_r_take) ? p_hdr_rel : p_rel_q) ? pb_rd_pop : {NW_W{1'b0}};
 
   // a failure drops the rest of the packet being read; the error walk answers its read
   always @(posedge clk or negedge rst_n) begin
@@ -291,7 +292,7 @@ module azd_axi_req_rsp (
       if (ev_peer) p_state_q <= PS_HDR;
       else if (p_d_take) p_state_q <= (p_beat_rlast || p_beat_end) ? PS_HDR : PS_DATA;
       if (p_d_take) p_left_q <= p_beat_left - 1'b1;
-      if (p_d_take && p_at_hdr) begin
+      if (p_r_take) begin
         p_live_q <= p_hdr_live && !ev_fail;
         p_rel_q  <= p_hdr_rel;
         p_id_q   <= p_hdr_id;
