@@ -362,7 +362,7 @@ lm_peer_epoch       3      in   far epoch, sent in the request EPOCH field
 axq_*, sch_axq_*    \-     \-   protocol slot of scheduler engine 0
 pb_rd_avail         5      in   response buffer words readable at the head
 pb_rd_data          1024   in   response buffer head words
-pb_rd_pop           5      out  words consumed, 0, 1 or 9
+pb_rd_pop           5      out  words consumed, 0, 1, 9 or 10
 pb_flush            1      out  empty the response buffer, on a peer reset
 pb_epoch            3      out  own epoch, the only one the response buffer
                                 takes
@@ -442,19 +442,29 @@ link-up.
 Response unit
 ~~~~~~~~~~~~~
 
-The response unit reads one header word or one 9-word read beat per cycle
-from the response buffer, and writes B and R into output queues of two
-entries, so that no pop depends on BREADY or RREADY. A read of ``n`` beats
-takes ``n + 1`` cycles of the buffer. Responses leave in the order they
-arrive, which keeps the AXI4 order per ID, because the completer issues
-requests in link order. The words popped release their reservation.
+The response unit reads one write response or one read beat per cycle from
+the response buffer, and writes B and R into output queues of two entries,
+so that no pop depends on BREADY or RREADY. The header of the packet that
+opens a read is taken with its first beat (10 words), and the header of a
+further packet stands in for the response word of its first beat (9 words),
+so a read of ``n`` beats takes ``n`` cycles of the buffer however it is
+split. The header gives the ID of the packet's beats and, from LEN and
+OFFSET, the beats left in the read, so RLAST is set on beat ``LEN + 1``. A
+packet ends at the beat whose response word has END set or that carries
+RLAST. Responses leave in the order they arrive, which keeps the AXI4 order
+per ID, because the completer issues requests in link order, and it keeps
+the interleaving of the far memory. The words popped release their
+reservation.
+
+A count per ID holds the beats already returned on ``s_axi`` of the oldest
+open read of that ID. It advances on every R beat written to the output
+queue and clears on RLAST, and the error walk starts from it.
 
 The unit bench ``dv/unit/axi_req`` (``make test``, test ``axi_req_rate``)
 measures the requester alone with a scheduler model that reads 16 words per
 cycle and a far side that answers after 30 cycles. With 16-beat full-width
 INCR bursts on 16 IDs and every ready high, writes take 1.000 W beats per
-cycle and reads return 0.941 R beats per cycle, the header cycle of each
-read being the difference.
+cycle and reads return 1.000 R beats per cycle.
 
 Channel 64 is the protocol slot of scheduler engine 0 and channel 65 that
 of engine 1, each beside the 32 channels of its slice. With equal quanta a
@@ -482,7 +492,8 @@ In the cycle of a failure the following happens:
 * every request in the address queues is marked to be dropped, and a write
   being packed has its remaining beats taken and dropped, while its packet
   is completed with zero words, so those beats carry WSTRB zero;
-* the read being returned on ``s_axi`` is finished with SLVERR beats;
+* the rest of the read packet being parsed is read and dropped, since its
+  tag no longer matches;
 * on a peer reset, ``pb_flush`` empties the response buffer and the
   reservation count is cleared, and on a link failure the reservations are
   kept until the stale responses are read and dropped or their requests are
@@ -492,8 +503,11 @@ In the cycle of a failure the following happens:
 The walk waits until the output queues are empty and then visits the ring
 entries up to the newest one of the failure cycle, one per cycle. It
 answers every entry still open with B SLVERR, once the packer has taken all
-the data of that write, or with ``ARLEN + 1`` read beats of SLVERR and zero
-data. While the link stays in FAIL the walk also answers every request
+the data of that write, or with the read beats of SLVERR and zero data that
+it has not yet returned. The first open read of an ID that the walk meets is
+the one whose beats the count of that ID holds, so a read cut mid-way gets
+``ARLEN + 1`` less that count, and every later read of the ID ``ARLEN + 1``
+beats. The beats of one read leave together. While the link stays in FAIL the walk also answers every request
 taken in the meantime, and none of them is sent. Responses that match the
 current tag wait while the walk runs, so every SLVERR of an ID leaves
 before any later response of that ID. Responses with an old tag are read
@@ -629,13 +643,18 @@ a FIFO of the issued write lengths.
 
 B and R responses are captured into two-entry buffers, so BREADY and RREADY
 come from flops and stay high while the response path keeps up. The head of
-the list of the response's direction and ID names its transaction. A read
-response is written to the channel 65 queue as one packet: the header with
-ID, LEN and the request tag on the first beat (10 words), then 9 words per
-beat. A write response is one word. A write response waits while a read
-packet is open in the queue, because packets of one channel cannot
-interleave. Responses are sent with AXI read data interleaving depth 1,
-which the port requires.
+the list of the response's direction and ID names its transaction, so the
+beats of different reads can arrive in any interleaving. Each slot counts
+the beats of its read already sent, which gives OFFSET. An R beat is written
+to the channel 65 queue once the next beat is known, either in the second
+capture entry or on ``m_axi`` in the same cycle, or once it carries RLAST.
+It ends its packet when it carries RLAST or the next beat has another ID.
+A beat that opens a read is written with the header (10 words), a beat
+that opens a further packet as the header and its data words (9 words),
+and any other beat as its data and response word (9 words), so the memory's
+beat rate is kept. A write response is one word. A write response waits
+while a read packet is open in the queue, because packets of one channel
+cannot interleave.
 
 The parser drops a request, with its data beats, when its EPOCH field is not
 ``lm_epoch`` or the epoch bits of its TAG are not ``lm_peer_epoch``, the

@@ -142,7 +142,11 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                ``m_axi`` and every request of the new epoch is answered, and
                requests meant for an earlier epoch of the completer's side or
                sent in an earlier epoch of the far side mixed into the stream,
-               none of which reaches ``m_axi``
+               none of which reaches ``m_axi``, and each of these with a
+               memory that interleaves the read data of up to 4, 8 or 32
+               reads (``+interleave=N``): every beat leaves in ``m_axi``
+               order with its OFFSET, END and packet ends as the link format
+               gives them
 axi_req        random transactions on ``s_axi`` against a far completer model
                that refuses requests of another epoch, reservations, and the
                SLVERR paths of a peer reset, a link failure and an own reset
