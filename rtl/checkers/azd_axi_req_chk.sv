@@ -91,6 +91,8 @@ module azd_axi_req_chk #(
   assert property (pq_wr_valid |-> pq_wr_ready && pq_wr_words >= 5'd1 && pq_wr_words <= 5'd16);
   a_pb_pop_avail :
   assert property (pb_rd_pop <= pb_rd_avail);
+  a_pb_pop_words :
+  assert property (pb_rd_pop inside {5'd0, 5'd1, 5'd9, 5'd10});
   a_resv_bound :
   assert property (resv <= 13'(RSP_WORDS));
   a_outstanding_bound :
@@ -110,12 +112,10 @@ module azd_axi_req_chk #(
   int wr_open[64][$];
   int r_beats[64];
   int open_count;
-  int r_burst_id;
 
   initial begin
     w_next = 0;
     open_count = 0;
-    r_burst_id = -1;
     for (int i = 0; i < 64; i++) r_beats[i] = 0;
   end
 
@@ -124,7 +124,6 @@ module azd_axi_req_chk #(
       writes.delete();
       w_next = 0;
       open_count = 0;
-      r_burst_id = -1;
       for (int i = 0; i < 64; i++) begin
         rd_open[i].delete();
         wr_open[i].delete();
@@ -180,15 +179,12 @@ module azd_axi_req_chk #(
         end
       end
 
-      // read beats follow the oldest open read of their ID and end on its last beat; a burst
-      // is never interleaved with another
+      // read beats follow the oldest open read of their ID and end on its last beat; reads of
+      // different IDs interleave as the far memory returned them
       if (rvalid && rready) begin
         a_r_open :
         assert (rd_open[rid].size() != 0)
         else $error("read data for ID %0d with no open read", rid);
-        a_r_no_interleave :
-        assert (r_burst_id < 0 || r_burst_id == int'(rid))
-        else $error("read burst of ID %0d interleaved with ID %0d", r_burst_id, rid);
         if (rd_open[rid].size() != 0) begin
           a_rlast :
           assert (rlast == (r_beats[rid] == rd_open[rid][0]))
@@ -203,11 +199,9 @@ module azd_axi_req_chk #(
           if (rlast) begin
             void'(rd_open[rid].pop_front());
             r_beats[rid] = 0;
-            r_burst_id   = -1;
             open_count--;
           end else begin
             r_beats[rid]++;
-            r_burst_id = int'(rid);
           end
         end
       end
