@@ -147,6 +147,13 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                reads (``+interleave=N``): every beat leaves in ``m_axi``
                order with its OFFSET, END and packet ends as the link format
                gives them
+axi_rsp        the response unit of the requester against a far side that
+               sends responses of up to 4 or 8 interleaved reads split into
+               packets as the link format gives them: read data, RLAST and
+               the per-ID order on ``s_axi``, the reservation released in
+               full, and a peer reset or a link failure that cuts reads
+               mid-way on several IDs, whose remaining beats must return as
+               SLVERR with zero data and nothing live after them
 axi_req        random transactions on ``s_axi`` against a far completer model
                that refuses requests of another epoch, reservations, and the
                SLVERR paths of a peer reset, a link failure and an own reset
