@@ -192,20 +192,16 @@ module azd_axi_cpl_chk (
       next_other = (r_wait.size() > 1) ? (r_wait[1].id != head.id) : (rid != head.id);
 
       // every accepted beat leaves on channel 65 exactly once, in m_axi order, unless dropped
-      a_r_held :
-      assert (r_wait.size() <= 2);
-      a_r_send_pops :
-      assert (r_send == w_r && (!r_send || r_pop));
+      a_r_held : assert (r_wait.size() <= 2);
+      a_r_send_pops : assert (r_send == w_r && (!r_send || r_pop));
       if (w_r) begin
         a_r_sent_once :
         assert (r_wait.size() > 0 && w_data == head.data && w_rsp[1:0] == head.resp);
-        a_r_words :
-        assert (pq_wr_words == (w_opening ? 5'd10 : 5'd9));
+        a_r_words : assert (pq_wr_words == (w_opening ? 5'd10 : 5'd9));
 
         // a packet holds one read, and its header names it
         if (pkt_open) begin
-          a_r_pkt_id :
-          assert (head.id == pkt_id);
+          a_r_pkt_id : assert (head.id == pkt_id);
         end else begin
           a_r_hdr :
           assert (w_hdr[61:56] == head.id && !w_hdr[63] && int'(w_hdr[21:14]) == r_sent[head.id] &&
@@ -214,8 +210,7 @@ module azd_axi_cpl_chk (
         end
 
         // a packet ends at RLAST or before a beat of another ID, and END marks its last beat
-        a_r_end_known :
-        assert (head.last || next_known);
+        a_r_end_known : assert (head.last || next_known);
         a_r_end :
         assert (pq_wr_last == (head.last || next_other) && w_rsp[2] == pq_wr_last &&
                 w_rsp[63:3] == 61'd0);
@@ -223,8 +218,7 @@ module azd_axi_cpl_chk (
 
       // a write response never breaks a read packet
       if (w_b) begin
-        a_b_word :
-        assert (pq_wr_words == 5'd1 && pq_wr_last);
+        a_b_word : assert (pq_wr_words == 5'd1 && pq_wr_last);
       end
 
       if (arvalid && arready) r_lens[arid].push_back(int'(arlen));

@@ -142,7 +142,7 @@ module tb;
   endtask
 
   task automatic far_step();
-    int cand[$];
+    int cand[  $];
     bit seen[Ids];
     int k;
     int t;
@@ -153,9 +153,9 @@ module tb;
         cand.push_back(i);
       end
     if (cand.size() == 0) return;
-    k = cand[$urandom_range(cand.size() - 1)];
+    k = cand[$urandom_range(cand.size()-1)];
     foreach (cand[j])
-    if (txns[far_queue[cand[j]]].id == last_id && $urandom_range(99) < 50) k = cand[j];
+      if (txns[far_queue[cand[j]]].id == last_id && $urandom_range(99) < 50) k = cand[j];
     t = far_queue[k];
     release_held(open_pkt != t);
     if (txns[t].write) begin
@@ -173,7 +173,7 @@ module tb;
         held.push_back(header(t, b, {1'b0, beat_resp(t, b)}));
       end
     end
-    for (int j = 0; j < 8; j++) held.push_back(beat_data(t, b)[64*j+:64]);
+    for (int j = 0; j < 8; j++) held.push_back(beat_data(t, b) [64*j+:64]);
     if (open_pkt == t || b == 0) begin
       held_end = held.size();
       held.push_back({62'd0, beat_resp(t, b)});
@@ -214,17 +214,16 @@ module tb;
         t = open_r[rid][0];
         b = txns[t].got;
         if (rlast != (b == txns[t].len))
-          fail($sformatf("RLAST %0d on beat %0d of read %0d with ARLEN %0d", rlast, b, t,
-                         txns[t].len));
+          fail($sformatf(
+               "RLAST %0d on beat %0d of read %0d with ARLEN %0d", rlast, b, t, txns[t].len));
         if (rresp == 2'b10 && rdata == 0 && txns[t].failed) begin
           if (!txns[t].slverr_seen && b > 0) txns[t].cut = 1;
           txns[t].slverr_seen = 1;
-        end
-        else if (txns[t].slverr_seen)
+        end else if (txns[t].slverr_seen)
           fail($sformatf("beat %0d of read %0d live after its SLVERR beats", b, t));
         else if (rdata != beat_data(t, b) || rresp != beat_resp(t, b))
-          fail($sformatf("beat %0d of read %0d of ID %0d: data %h resp %0d", b, t, rid, rdata[31:0],
-                         rresp));
+          fail($sformatf(
+               "beat %0d of read %0d of ID %0d: data %h resp %0d", b, t, rid, rdata[31:0], rresp));
         txns[t].got++;
         if (rlast) begin
           txns[t].done = 1;
@@ -257,9 +256,18 @@ module tb;
 
   task automatic accept(bit local_only);
     txn_t t;
-    t = '{write: $urandom_range(1), id: $urandom_range(Ids - 1), len: $urandom_range(15), tag: {
-      OwnEpoch, 3'(gen)
-    }, failed: local_only, sent: 0, got: 0, slverr_seen: 0, cut: 0, done: 0};
+    t = '{
+        write: $urandom_range(1),
+        id: $urandom_range(Ids - 1),
+        len: $urandom_range(15),
+        tag: {OwnEpoch, 3'(gen)},
+        failed: local_only,
+        sent: 0,
+        got: 0,
+        slverr_seen: 0,
+        cut: 0,
+        done: 0
+    };
     pending.push_back(t);
     open_count++;
   endtask
@@ -277,8 +285,8 @@ module tb;
       // a failure: the generation advances, and every open transaction is answered with SLVERR
       fail_request = 0;
       foreach (txns[i]) if (!txns[i].done) txns[i].failed = 1;
-      ev_fail <= 1;
-      ev_peer <= fail_peer;
+      ev_fail   <= 1;
+      ev_peer   <= fail_peer;
       link_fail <= !fail_peer;
       gen = gen == 7 ? 1 : gen + 1;
       rs_tag <= {OwnEpoch, 3'(gen)};
@@ -294,7 +302,7 @@ module tb;
       end
     end else if (rst_n && pending.size() > 0) begin
       txn_t t;
-      int n;
+      int   n;
       t = pending.pop_front();
       t.tag = {OwnEpoch, 3'(gen)};
       n = txns.size();
@@ -370,7 +378,9 @@ module tb;
         if (mode == 2) begin
           // requests taken while the link has failed are answered here, never sent
           repeat (5) accept(1);
-          repeat (50 + $urandom_range(200)) begin
+          repeat (50 + $urandom_range(
+              200
+          )) begin
             far_step();
             @(posedge clk);
           end
@@ -379,7 +389,9 @@ module tb;
         end
       end
       accept(0);
-      repeat ($urandom_range(2)) begin
+      repeat ($urandom_range(
+          2
+      )) begin
         far_step();
         @(posedge clk);
       end
@@ -405,8 +417,8 @@ module tb;
       int cut;
       cut = 0;
       foreach (txns[i]) cut += txns[i].cut;
-      $display("%0d transactions, %0d reads cut mid-way by the failure, %0d cycles", txns.size(), cut,
-               cycle);
+      $display("%0d transactions, %0d reads cut mid-way by the failure, %0d cycles", txns.size(),
+               cut, cycle);
       if (mode != 0 && cut == 0) fail("no read was cut mid-way");
     end
     if (errors == 0) $display("TEST PASSED");
