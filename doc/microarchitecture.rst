@@ -471,7 +471,7 @@ of engine 1, each beside the 32 channels of its slice. With equal quanta a
 protocol channel therefore gets one of 33 turns of its engine when every
 packet channel of that slice has data, about 1.5% of the link. The
 top-level test ``top_axi_rate_loaded`` (``make test``) measures 2.49% of one
-W beat per cycle and 2.49% of one R beat per cycle for 16-beat full-width
+W beat per cycle and 2.43% of one R beat per cycle for 16-beat full-width
 INCR bursts while every packet channel carries uniform 64 to 1518-byte
 packets. A larger share is set through the QUANTUM entries of channels 64
 and 65.
