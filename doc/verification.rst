@@ -142,7 +142,18 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                ``m_axi`` and every request of the new epoch is answered, and
                requests meant for an earlier epoch of the completer's side or
                sent in an earlier epoch of the far side mixed into the stream,
-               none of which reaches ``m_axi``
+               none of which reaches ``m_axi``, and each of these with a
+               memory that interleaves the read data of up to 4, 8 or 32
+               reads (``+interleave=N``): every beat leaves in ``m_axi``
+               order with its OFFSET, END and packet ends as the link format
+               gives them
+axi_rsp        the response unit of the requester against a far side that
+               sends responses of up to 4 or 8 interleaved reads split into
+               packets as the link format gives them: read data, RLAST and
+               the per-ID order on ``s_axi``, the reservation released in
+               full, and a peer reset or a link failure that cuts reads
+               mid-way on several IDs, whose remaining beats must return as
+               SLVERR with zero data and nothing live after them
 axi_req        random transactions on ``s_axi`` against a far completer model
                that refuses requests of another epoch, reservations, and the
                SLVERR paths of a peer reset, a link failure and an own reset
