@@ -579,13 +579,11 @@ module tb;
 
   // failure paths reached
   int pad_writes = 0;
-  int fill_beats = 0;
   int walk_b = 0;
   int walk_r = 0;
   always @(posedge clk)
     if (rst_n) begin
       pad_writes += int'(dut.u_pack.pk_pad);
-      fill_beats += int'(dut.u_rsp.fill_push);
       walk_b += int'(dut.u_rsp.wk_push_b);
       walk_r += int'(dut.u_rsp.wk_push_r);
     end
@@ -727,8 +725,7 @@ module tb;
         "txns %0d done %0d slverr %0d far executed %0d refused %0d late after slverr %0d stale %0d buffer max %0d",
         next_txn - 1, done_count, slverr_count, far_exec, far_refused, executed_after_slverr,
         stale_seen, buf_max);
-    $display("failure paths: pad writes %0d, fill beats %0d, walk B %0d, walk R beats %0d",
-             pad_writes, fill_beats, walk_b, walk_r);
+    $display("failure paths: pad writes %0d, walk B %0d, walk R beats %0d", pad_writes, walk_b, walk_r);
     if (fail_mode >= 2 && stale_seen == 0) fail("no stale response reached the requester");
     $display("TEST PASSED");
     $finish;
