@@ -185,9 +185,10 @@ module tb;
     end
   endtask
 
-  // response buffer: filled at random up to 16 words a cycle, head of 16 words
+  // response buffer: filled at random up to 16 words a cycle, head of 16 words; stepped at the
+  // start of the block below, so that a failure in the same cycle flushes after the step
   longint unsigned buffer[$];
-  always @(posedge clk) begin
+  task automatic buffer_step();
     if (rst_n) begin
       if (pb_rd_pop > pb_rd_avail) fail("pop beyond the words at the head");
       for (int i = 0; i < pb_rd_pop; i++) void'(buffer.pop_front());
@@ -200,7 +201,7 @@ module tb;
       pb_rd_avail <= 0;
       pb_rd_data  <= '0;
     end
-  end
+  endtask
 
   // s_axi: every beat answers the oldest open read of its ID
   always @(posedge clk) begin
@@ -273,6 +274,7 @@ module tb;
   endtask
 
   always @(posedge clk) begin
+    buffer_step();
     acc_aw  <= 0;
     acc_ar  <= 0;
     ev_fail <= 0;
