@@ -225,7 +225,7 @@ top_link_fail_axi        nine lanes stick each way with AXI in   SLVERR as predi
                          flight, then recover                    never sent, tunnel works again
 top_axi_read_interleave  random reads and writes both ways with  invariants, each completer memory
                          both memories interleaving read data    equal to the model, interleaved
-                         of up to 4 or 8 reads                   beats seen at both memories
+                         of up to 2, 4, 8 or 16 reads            beats seen at both memories
 top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, a request
                          nine lanes stick each way, then the     answered SLVERR executed at most
                          lanes return                            once and ahead of later requests,
@@ -234,6 +234,19 @@ top_link_fail_inflight   long writes and reads in flight when    SLVERR as predi
 top_peer_reset_resp      a side is reset while long reads are    no hang, new reads of the same IDs
                          in flight both ways and read data is    get their own data, no response
                          taken slowly                            exceeds the words its tag reserved
+top_interleave_reset     the far side is reset while its         each read open at the reset keeps
+                         memory interleaves the read data of     the beats it returned and ends
+                         several IDs and the requester holds     with SLVERR fill, the surviving
+                         RREADY low from the reset on            completer finishes its reads
+top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
+                         wait in both transmit queues and one    executes after the link is up
+                         has just been sent, at a time that      again, each memory equal to the
+                         varies with the seed, then recover      model byte for byte
+top_link_fail_one_side   nine lanes stick into one side only,    the other side ends its open
+                         then heal, either side                  transactions with SLVERR within
+                                                                 the bound, new ones SLVERR,
+                                                                 doorbells once and in order,
+                                                                 exact traffic after healing
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle

@@ -81,11 +81,13 @@ module azd_axi_master
   longint unsigned w_beats;
   longint unsigned r_beats;
   longint unsigned created;
+  longint unsigned accepted_writes;
   int errors;
 
   // cycle of the first SLVERR of each transaction that its memory would not have answered with SLVERR,
   // and the writes answered, for the tests that follow what the far completer executed
   longint unsigned slverr_cycle[int unsigned];
+  int slverr_beat[int unsigned];
   bit log_writes;
   azd_axi_txn writes_done[$];
 
@@ -118,6 +120,7 @@ module azd_axi_master
     w_beats = 0;
     r_beats = 0;
     created = 0;
+    accepted_writes = 0;
     errors = 0;
     b_stalled = 0;
     r_stalled = 0;
@@ -388,6 +391,7 @@ module azd_axi_master
       if (awvalid && awready) begin
         t = aw_queue.pop_front();
         refm.axi_accepted(t, cycle);
+        accepted_writes++;
         b_wait[t.id].push_back(t);
       end
       if (!(awvalid && !awready)) begin
@@ -455,8 +459,24 @@ module azd_axi_master
           fail($sformatf("RID %0d with no read of that ID outstanding", rid));
         else begin
           t = r_wait[rid][0];
-          if (rresp == AxiSlvErr && axi_memory_resp(t) != AxiSlvErr && !slverr_cycle.exists(t.tag))
+
+          // once a read has taken an SLVERR its memory would not give, its remaining beats are SLVERR fill
+          if (rresp != AxiSlvErr && slverr_cycle.exists(t.tag))
+            fail($sformatf(
+                 "RRESP %0d on beat %0d of read tag %0d id %0d after SLVERR on an earlier beat",
+                 rresp,
+                 t.done_beats,
+                 t.tag,
+                 rid
+                 ));
+          if (rresp == AxiSlvErr && axi_memory_resp(
+                  t
+              ) != AxiSlvErr && !slverr_cycle.exists(
+                  t.tag
+              )) begin
             slverr_cycle[t.tag] = cycle;
+            slverr_beat[t.tag]  = t.done_beats;
+          end
           refm.axi_read_beat(t, rdata, rresp, rlast, cycle);
           if (t.completed) begin
             void'(r_wait[rid].pop_front());

@@ -231,7 +231,8 @@ function automatic bit axi_test_selected();
       selected("top_link_fail_axi") || selected("top_msg_order") || selected("top_msg_latency") ||
       selected("top_axi_rate_write") || selected("top_axi_rate_read") || selected("top_axi_rate_loaded") ||
       selected("top_single_channel_64") || selected("top_axi_read_interleave") || selected("top_link_fail_inflight") ||
-      selected("top_peer_reset_resp");
+      selected("top_peer_reset_resp") || selected("top_interleave_reset") || selected("top_link_fail_exec") ||
+      selected("top_link_fail_one_side");
 endfunction
 
 // random gaps and ready rates on all five channels of both AXI ports and on the doorbells
@@ -875,6 +876,8 @@ bit tl_tag_seen[2][TunnelTags];
 bit tl_retired[2][TunnelTags];
 int tl_current_tag[2];
 longint unsigned tl_requests[2];
+longint unsigned tl_write_requests[2];
+longint unsigned tl_last_write_cycle[2];
 longint unsigned tl_responses[2];
 longint unsigned tl_resp_total[2];
 longint unsigned tl_late_words[2];
@@ -948,6 +951,10 @@ function automatic void tunnel_data_word(int s, bit [63:0] word);
       tl_tag_seen[s][tag] = 1;
       tl_current_tag[s] = tag;
       tl_requests[s]++;
+      if (word[TunnelHdrWrite]) begin
+        tl_write_requests[s]++;
+        tl_last_write_cycle[s] = cycle;
+      end
     end else tl_req_left[s]--;
   end else if (tl_burst_channel[s] == AZD_CH_AXI_RSP) begin
     r = 1 - s;
@@ -1482,6 +1489,545 @@ task automatic test_peer_reset_resp();
   finish_test();
 endtask
 
+// reads of side r still open at its requester with some beats returned
+function automatic int partial_reads(int r);
+  int count;
+  count = 0;
+  foreach (refm.axi_active[r][i])
+  if (!refm.axi_active[r][i].write && refm.axi_active[r][i].done_beats > 0 && !refm.axi_active[r][i].completed)
+    count++;
+  return count;
+endfunction
+
+// reads that the memory of side s has started and not finished
+function automatic int memory_open_reads(int s);
+  int count;
+  count = 0;
+  if (s == 0) begin
+    foreach (side_a.axi_slave.active_beat[i]) if (side_a.axi_slave.active_beat[i] > 0) count++;
+  end else begin
+    foreach (side_b.axi_slave.active_beat[i]) if (side_b.axi_slave.active_beat[i] > 0) count++;
+  end
+  return count;
+endfunction
+
+// a completer finishes on m_axi every request it issued, so its memory ends with nothing open
+function automatic void memory_idle_check(int s);
+  int open;
+  if (s == 0)
+    open = side_a.axi_slave.writes_open.size() + side_a.axi_slave.b_queue.size() +
+        side_a.axi_slave.r_pending.size() + side_a.axi_slave.reads_active.size();
+  else
+    open = side_b.axi_slave.writes_open.size() + side_b.axi_slave.b_queue.size() +
+        side_b.axi_slave.r_pending.size() + side_b.axi_slave.reads_active.size();
+  if (open != 0) check_fail($sformatf("memory of side %0d still holds %0d requests the completer issued", s, open));
+endfunction
+
+function automatic int slverr_fill_beat(int r, azd_axi_txn t);
+  if (r == 0) return side_a.axi_master.slverr_beat.exists(t.tag) ? side_a.axi_master.slverr_beat[t.tag] : -1;
+  return side_b.axi_master.slverr_beat.exists(t.tag) ? side_b.axi_master.slverr_beat[t.tag] : -1;
+endfunction
+
+// long reads of sixteen IDs from requester r, interleaved by the far memory, are cut by a reset of the far
+// side while several are half returned at the memory and at least one at the requester. The requester
+// takes no read data from the reset until the link is up again, so each read must keep exactly the beats
+// it had returned and complete with SLVERR fill, per ID. The surviving completer finishes on m_axi the
+// interleaved reads it issued for the reset requester.
+task automatic test_interleave_reset();
+  azd_axi_txn reads[$];
+  int done_at_reset[$];
+  int depth;
+  int reset_side;
+  int r;
+  int cut;
+  int filled;
+  longint unsigned start;
+  longint unsigned fail_at;
+  bit [31:0] count;
+  depth = 1;
+  reset_side = 1;
+  void'($value$plusargs("axi_interleave=%d", depth));
+  void'($value$plusargs("reset_side=%d", reset_side));
+  if (depth < 2) fail_now("read interleaving needs +axi_interleave=N with N of 2 or more");
+  r = 1 - reset_side;
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  side_a.axi_slave.interleave_stay_permille = $urandom_range(400);
+  side_b.axi_slave.interleave_stay_permille = $urandom_range(400);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+  for (int i = 0; i < 40; i++) begin
+    side_a.doorbell.push({$urandom, $urandom});
+    side_b.doorbell.push({$urandom, $urandom});
+  end
+
+  // the far memory holds the reads until all are there, then returns them slowly and interleaved
+  if (reset_side == 1) begin
+    side_b.axi_slave.hold_reads = 1;
+    side_b.axi_slave.rvalid_permille = 300;
+    side_a.axi_master.rready_permille = 150;
+  end else begin
+    side_a.axi_slave.hold_reads = 1;
+    side_a.axi_slave.rvalid_permille = 300;
+    side_b.axi_master.rready_permille = 150;
+  end
+  for (int id = 0; id < 8; id++) begin
+    longint unsigned base;
+    base = r == 0 ? side_b.axi_master.addr_base : side_a.axi_master.addr_base;
+    if (r == 0) side_b.axi_master.push(side_b.axi_master.new_txn(0, 32 + id, base + 4096 * id, 32 + $urandom_range(32), 6, AxiIncr));
+    else side_a.axi_master.push(side_a.axi_master.new_txn(0, 32 + id, base + 4096 * id, 32 + $urandom_range(32), 6, AxiIncr));
+  end
+  for (int id = 0; id < 16; id++) begin
+    azd_axi_txn t;
+    longint unsigned base;
+    base = r == 0 ? side_a.axi_master.addr_base : side_b.axi_master.addr_base;
+    if (r == 0) begin
+      t = side_a.axi_master.new_txn(0, id, base + 4096 * (id % 16), 16 + $urandom_range(48), 6, AxiIncr);
+      side_a.axi_master.push(t);
+    end else begin
+      t = side_b.axi_master.new_txn(0, id, base + 4096 * (id % 16), 16 + $urandom_range(48), 6, AxiIncr);
+      side_b.axi_master.push(t);
+    end
+    reads.push_back(t);
+  end
+  start = cycle;
+  while ((reset_side == 1 ? side_b.axi_slave.r_pending.size() : side_a.axi_slave.r_pending.size()) < 16) begin
+    if (cycle - start > 100000) fail_now("the reads never all reached the far memory");
+    @(posedge clk);
+  end
+  side_a.axi_slave.hold_reads = 0;
+  side_b.axi_slave.hold_reads = 0;
+  start = cycle;
+  while (memory_open_reads(reset_side) < 2 || partial_reads(r) < 1) begin
+    if (cycle - start > 200000)
+      fail_now($sformatf("never %0d reads half returned at the far memory and one at the requester",
+                         2));
+    @(posedge clk);
+  end
+
+  // reset of the far side in the middle of interleaved bursts, with the requester taking no more read data
+  if (r == 0) side_a.axi_master.rready_permille = 0;
+  else side_b.axi_master.rready_permille = 0;
+  repeat (2) @(posedge clk);
+  foreach (reads[i]) done_at_reset.push_back(reads[i].completed ? -1 : reads[i].done_beats);
+  $display("side %0d reset at cycle %0d with %0d reads open at its memory, %0d interleaved beats so far, %0d reads half returned at requester %0d",
+           reset_side, cycle, memory_open_reads(reset_side),
+           reset_side == 1 ? side_b.axi_slave.interleaved_beats : side_a.axi_slave.interleaved_beats,
+           partial_reads(r), r);
+  refm.open_loss_window(0);
+  refm.open_loss_window(1);
+  refm.db_loss(0);
+  refm.db_loss(1);
+  refm.axi_event_start(r);
+  fail_at = cycle;
+  reset_assert(reset_side);
+  repeat (20) @(posedge clk);
+  reset_release(reset_side);
+  repeat (3) @(posedge clk);
+  refm.close_loss_window(reset_side);
+  configure_side(reset_side);
+  side_a.axi_slave.rvalid_permille = 800;
+  side_b.axi_slave.rvalid_permille = 800;
+  link_up(60 * mf_len + 30000);
+  refm.close_loss_window(r);
+  axi_new_epoch(r, fail_at);
+  refm.axi_event_end(r);
+  repeat (200) @(posedge clk);
+  side_a.axi_master.rready_permille = 800;
+  side_b.axi_master.rready_permille = 800;
+  axi_wait_idle(200000);
+
+  // every read open at the reset returned no further data beat, and the rest of it is SLVERR fill
+  cut = 0;
+  filled = 0;
+  foreach (reads[i]) begin
+    int fill;
+    if (done_at_reset[i] < 0) continue;
+    fill = slverr_fill_beat(r, reads[i]);
+    if (fill != done_at_reset[i])
+      check_fail($sformatf(
+                 "read id %0d of %0d beats, %0d returned at the reset: SLVERR fill from beat %0d, expected from beat %0d",
+                 reads[i].id, reads[i].beats, done_at_reset[i], fill, done_at_reset[i]));
+    filled++;
+    if (done_at_reset[i] > 0) cut++;
+  end
+  $display("reads open at the reset: %0d, of which %0d had returned data beats before their SLVERR fill",
+           filled, cut);
+  if (cut == 0) check_fail("no read had returned data beats at the reset");
+
+  // the tunnel works both ways afterwards
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+  drain(200000);
+  memory_idle_check(0);
+  memory_idle_check(1);
+  counter_read(r, AZD_CNT_PEER_RESET, count);
+  if (count != 1) check_fail($sformatf("side %0d counted %0d peer resets, expected 1", r, count));
+  axi_memory_check();
+  tunnel_report();
+  finish_test();
+endtask
+
+// doorbells both ways at random intervals until stopped
+bit db_stop = 0;
+task automatic db_feed();
+  side_a.doorbell.ready_permille = 700;
+  side_b.doorbell.ready_permille = 700;
+  while (!db_stop) begin
+    repeat (20 + $urandom_range(300)) @(posedge clk);
+    side_a.doorbell.push({$urandom, $urandom});
+    side_b.doorbell.push({$urandom, $urandom});
+  end
+endtask
+
+// every doorbell accepted is delivered once and in order
+task automatic db_wait_delivered(int max_cycles);
+  longint unsigned start;
+  db_stop = 1;
+  start = cycle;
+  while (side_a.doorbell.to_send.size() != 0 || side_b.doorbell.to_send.size() != 0 ||
+         refm.db_expected[0].size() != 0 || refm.db_expected[1].size() != 0) begin
+    if (cycle - start > max_cycles) begin
+      check_fail($sformatf("doorbells not delivered after %0d cycles: %0d and %0d", max_cycles,
+                           refm.db_expected[0].size(), refm.db_expected[1].size()));
+      return;
+    end
+    @(posedge clk);
+  end
+  $display("doorbells delivered: %0d and %0d", refm.db_delivered[0], refm.db_delivered[1]);
+endtask
+
+// what became of the transactions requester r ended with SLVERR because of the failure: issued by the far
+// completer before the link was up again, after it, or never
+function automatic void exec_summary(int r);
+  longint unsigned answered;
+  int early;
+  int late;
+  int total;
+  bit issued[int unsigned];
+  early = 0;
+  late = 0;
+  total = r == 0 ? side_a.axi_master.slverr_cycle.size() : side_b.axi_master.slverr_cycle.size();
+  foreach (exec_events[i])
+  if (exec_events[i].dir == r && !issued.exists(exec_events[i].sent.tag)) begin
+    answered = slverr_of(r, exec_events[i].sent.tag);
+    if (answered == '1) continue;
+    issued[exec_events[i].sent.tag] = 1;
+    if (exec_events[i].at > exec_link_up[r]) late++;
+    else early++;
+  end
+  $display(
+      "requester %0d: %0d transactions ended with SLVERR by the failure, the far completer executed %0d before the link was up again (cycle %0d) and %0d after, %0d never",
+      r, total, early, exec_link_up[r], late, total - early - late);
+endfunction
+
+// true once requester r has a write accepted and not yet on the link and has just sent a write on the link,
+// so that a failure finds writes in its transmit queue and in its replay buffer
+function automatic bit writes_queued_and_sent(int r);
+  longint unsigned accepted;
+  accepted = r == 0 ? side_a.axi_master.accepted_writes : side_b.axi_master.accepted_writes;
+  return accepted > tl_write_requests[r] && cycle - tl_last_write_cycle[r] < 48;
+endfunction
+
+// long writes both ways into slow far memories, so that writes wait in the transmit queues and travel in
+// the replay buffers, when nine lanes stick in each direction at a time that varies with the seed. Every
+// transaction ended with SLVERR by the failure is followed at the far memory, and none may execute after
+// the link is up again.
+task automatic test_link_fail_exec();
+  int lanes[$];
+  bit found;
+  longint unsigned start;
+  longint unsigned queued[2];
+  longint unsigned unissued[2];
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  exec_start();
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+  db_stop = 0;
+  fork
+    db_feed();
+  join_none
+
+  side_a.axi_slave.ready_permille = 200;
+  side_b.axi_slave.ready_permille = 200;
+  side_a.axi_master.max_beats = 64;
+  side_b.axi_master.max_beats = 64;
+  fork
+    axi_random(0, 80, 800);
+    axi_random(1, 80, 800);
+  join_none
+  start = cycle;
+  while (master_in_flight(0) < 8 || master_in_flight(1) < 8) begin
+    if (cycle - start > 100000) fail_now("tunnel traffic never built up");
+    @(posedge clk);
+  end
+  repeat ($urandom_range(4000)) @(posedge clk);
+  start = cycle;
+  while (!writes_queued_and_sent(0) || !writes_queued_and_sent(1)) begin
+    if (cycle - start > 100000) fail_now("never a write queued and a write just sent on both sides");
+    @(posedge clk);
+  end
+
+  // nine lanes stick in each direction
+  for (int l = 0; l < Lanes; l++) lanes.push_back(l);
+  lanes.shuffle();
+  queued[0] = side_a.axi_master.accepted_writes - tl_write_requests[0];
+  queued[1] = side_b.axi_master.accepted_writes - tl_write_requests[1];
+  unissued[0] = tl_requests[0] - side_b.axi_slave.aw_count - side_b.axi_slave.ar_count;
+  unissued[1] = tl_requests[1] - side_a.axi_slave.aw_count - side_a.axi_slave.ar_count;
+  refm.axi_event_start(0);
+  refm.axi_event_start(1);
+  $display(
+      "nine lanes stuck each way at cycle %0d: writes accepted and not on the link %0d and %0d, requests on the link and not issued %0d and %0d",
+      cycle, queued[0], queued[1], unissued[0], unissued[1]);
+  for (int i = 0; i < 9; i++) begin
+    phy_ab.stick(lanes[i], $urandom_range(1));
+    phy_ba.stick(lanes[(i+4)%Lanes], $urandom_range(1));
+  end
+  for (int side = 0; side < 2; side++) begin
+    int_wait(side, AZD_INT_LINK_FAIL, 120 * mf_len + 40000, found);
+    if (!found) fail_now($sformatf("side %0d never raised LINK_FAIL", side));
+  end
+  refm.axi_event_effect(0);
+  refm.axi_event_effect(1);
+  exec_arm();
+  $display("LINK_FAIL on both sides at cycle %0d", cycle);
+  side_a.axi_slave.ready_permille = 800;
+  side_b.axi_slave.ready_permille = 800;
+  axi_wait_idle(100000);
+  fork
+    axi_random(0, 30, 500);
+    axi_random(1, 30, 500);
+  join
+  axi_wait_idle(50000);
+
+  // the lanes return
+  for (int l = 0; l < Lanes; l++) begin
+    phy_ab.unstick(l);
+    phy_ba.unstick(l);
+  end
+  link_up(120 * mf_len + 40000);
+  exec_mark_link_up();
+  refm.axi_event_end(0);
+  refm.axi_event_end(1);
+  repeat (6 * mf_len) @(posedge clk);
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+
+  // every byte of both windows read back through the tunnel
+  side_a.axi_master.max_beats = 256;
+  side_b.axi_master.max_beats = 256;
+  for (longint unsigned offset = 0; offset < side_a.axi_master.addr_window; offset += 4096) begin
+    side_a.axi_master.push(side_a.axi_master.new_txn(0, $urandom_range(63), side_a.axi_master.addr_base + offset, 64, 6, AxiIncr));
+    side_b.axi_master.push(side_b.axi_master.new_txn(0, $urandom_range(63), side_b.axi_master.addr_base + offset, 64, 6, AxiIncr));
+  end
+  axi_wait_idle(200000);
+  db_wait_delivered(200000);
+  drain(200000);
+  memory_idle_check(0);
+  memory_idle_check(1);
+  axi_memory_check();
+  exec_final(0);
+  exec_summary(0);
+  exec_summary(1);
+  if (exec_slverr_writes[0] + exec_slverr_writes[1] == 0) check_fail("no write was ended with SLVERR by the failure");
+  tunnel_report();
+  finish_test();
+endtask
+
+// first cycle in which each side's irq was high while armed
+bit irq_armed = 0;
+longint unsigned irq_cycle[2] = '{'1, '1};
+always @(posedge clk)
+  if (irq_armed) begin
+    if (side_a.irq && irq_cycle[0] == '1) irq_cycle[0] = cycle;
+    if (side_b.irq && irq_cycle[1] == '1) irq_cycle[1] = cycle;
+  end
+
+// nine lanes stick in the direction into side f only, so that only f's receiver is left with fewer than
+// eight healthy lanes. Side f enters FAIL, and the other side, whose own receiver stays healthy, must end
+// its outstanding transactions with SLVERR within the bound of the specification and answer new ones with
+// SLVERR. Doorbells are neither lost nor duplicated. Once the lanes heal, the tunnel carries exact
+// traffic both ways again.
+task automatic test_link_fail_one_side();
+  azd_axi_txn open_at_fail[$];
+  int lanes[$];
+  int f;
+  int o;
+  longint unsigned fail_at;
+  longint unsigned last_end;
+  longint unsigned start;
+  longint unsigned bound;
+  f = 1;
+  void'($value$plusargs("fail_side=%d", f));
+  o = 1 - f;
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  exec_start();
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+  db_stop = 0;
+  fork
+    db_feed();
+  join_none
+  reg_write(0, AZD_REG_INT_ENABLE, 1 << AZD_INT_LINK_FAIL);
+  reg_write(1, AZD_REG_INT_ENABLE, 1 << AZD_INT_LINK_FAIL);
+  irq_armed = 1;
+
+  side_a.axi_slave.ready_permille = 300;
+  side_b.axi_slave.ready_permille = 300;
+  side_a.axi_master.max_beats = 64;
+  side_b.axi_master.max_beats = 64;
+  fork
+    axi_random(0, 60, 600);
+    axi_random(1, 60, 600);
+  join_none
+  start = cycle;
+  while (master_in_flight(0) < 8 || master_in_flight(1) < 8) begin
+    if (cycle - start > 100000) fail_now("tunnel traffic never built up");
+    @(posedge clk);
+  end
+  repeat ($urandom_range(2000)) @(posedge clk);
+
+  // nine lanes into side f stick
+  for (int l = 0; l < Lanes; l++) lanes.push_back(l);
+  lanes.shuffle();
+  refm.axi_event_start(0);
+  refm.axi_event_start(1);
+  $display("nine lanes into side %0d stuck at cycle %0d with %0d and %0d transactions in flight", f, cycle,
+           master_in_flight(0), master_in_flight(1));
+  for (int i = 0; i < 9; i++)
+  if (f == 1) phy_ab.stick(lanes[i], $urandom_range(1));
+  else phy_ba.stick(lanes[i], $urandom_range(1));
+  start = cycle;
+  while (irq_cycle[f] == '1) begin
+    if (cycle - start > 120 * mf_len + 40000) fail_now($sformatf("side %0d never raised LINK_FAIL", f));
+    @(posedge clk);
+  end
+  fail_at = irq_cycle[f];
+  bound = 16 * mf_len;
+  refm.axi_event_effect(f);
+  $display("LINK_FAIL at side %0d at cycle %0d", f, fail_at);
+
+  // the other side ends what it has outstanding, taking write data and responses at once
+  if (o == 0) begin
+    side_a.axi_master.aw_gap_permille = 0;
+    side_a.axi_master.w_gap_permille = 0;
+    side_a.axi_master.bready_permille = 1000;
+    side_a.axi_master.rready_permille = 1000;
+  end else begin
+    side_b.axi_master.aw_gap_permille = 0;
+    side_b.axi_master.w_gap_permille = 0;
+    side_b.axi_master.bready_permille = 1000;
+    side_b.axi_master.rready_permille = 1000;
+  end
+  foreach (refm.axi_active[o][i]) if (refm.axi_active[o][i].accepted_cycle != 0) open_at_fail.push_back(refm.axi_active[o][i]);
+  last_end = fail_at;
+  foreach (open_at_fail[i]) begin
+    while (!open_at_fail[i].completed) begin
+      if (cycle > fail_at + bound) begin
+        check_fail($sformatf("side %0d: %s still open %0d cycles after side %0d raised LINK_FAIL, bound %0d", o,
+                             refm.axi_describe(open_at_fail[i]), cycle - fail_at, f, bound));
+        break;
+      end
+      @(posedge clk);
+    end
+    if (open_at_fail[i].completed && open_at_fail[i].completed_cycle > last_end)
+      last_end = open_at_fail[i].completed_cycle;
+  end
+  $display("side %0d ended its %0d transactions open at the failure within %0d cycles of LINK_FAIL at side %0d (bound %0d)",
+           o, open_at_fail.size(), last_end - fail_at, f, bound);
+  refm.axi_event_effect(o);
+  exec_arm();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  side_a.axi_slave.ready_permille = 800;
+  side_b.axi_slave.ready_permille = 800;
+  axi_wait_idle(100000);
+
+  // new transactions on both sides are answered with SLVERR without being sent
+  fork
+    axi_random(0, 30, 500);
+    axi_random(1, 30, 500);
+  join
+  axi_wait_idle(50000);
+
+  // the lanes heal
+  for (int l = 0; l < Lanes; l++) begin
+    phy_ab.unstick(l);
+    phy_ba.unstick(l);
+  end
+  link_up(120 * mf_len + 40000);
+  exec_mark_link_up();
+  refm.axi_event_end(0);
+  refm.axi_event_end(1);
+  repeat (6 * mf_len) @(posedge clk);
+  fork
+    axi_random(0, 60, 500);
+    axi_random(1, 60, 500);
+  join
+  axi_wait_idle(200000);
+  side_a.axi_master.max_beats = 256;
+  side_b.axi_master.max_beats = 256;
+  for (longint unsigned offset = 0; offset < side_a.axi_master.addr_window; offset += 4096) begin
+    side_a.axi_master.push(side_a.axi_master.new_txn(0, $urandom_range(63), side_a.axi_master.addr_base + offset, 64, 6, AxiIncr));
+    side_b.axi_master.push(side_b.axi_master.new_txn(0, $urandom_range(63), side_b.axi_master.addr_base + offset, 64, 6, AxiIncr));
+  end
+  axi_wait_idle(200000);
+  db_wait_delivered(200000);
+  drain(200000);
+  memory_idle_check(0);
+  memory_idle_check(1);
+  axi_memory_check();
+  exec_final(0);
+  exec_summary(0);
+  exec_summary(1);
+  tunnel_report();
+  finish_test();
+endtask
+
 initial begin
   void'($value$plusargs("axi_count=%d", axi_count));
   if (selected("selftest_axi")) test_selftest_axi();
@@ -1499,4 +2045,7 @@ initial begin
   if (selected("top_axi_read_interleave")) test_axi_read_interleave();
   if (selected("top_link_fail_inflight")) test_link_fail_inflight();
   if (selected("top_peer_reset_resp")) test_peer_reset_resp();
+  if (selected("top_interleave_reset")) test_interleave_reset();
+  if (selected("top_link_fail_exec")) test_link_fail_exec();
+  if (selected("top_link_fail_one_side")) test_link_fail_one_side();
 end
