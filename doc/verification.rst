@@ -240,13 +240,18 @@ top_interleave_reset     the far side is reset while its         each read open 
                          RREADY low from the reset on            completer finishes its reads
 top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
                          wait in both transmit queues and one    executes after the link is up
-                         has just been sent, at a time that      again, each memory equal to the
-                         varies with the seed, then recover      model byte for byte
-top_link_fail_one_side   nine lanes stick into one side only,    the other side ends its open
-                         then heal, either side                  transactions with SLVERR within
-                                                                 the bound, new ones SLVERR,
-                                                                 doorbells once and in order,
-                                                                 exact traffic after healing
+                         has just been sent, at a time that      again once the memories have
+                         varies with the seed, then recover      drained, each memory equal to
+                                                                 the model byte for byte,
+                                                                 doorbells once and in order
+top_far_fail_axi         nine lanes stick into one side only,    the other side raises LINK_FAIL
+                         then heal, either side                  within two metaframes and ends its
+                                                                 open transactions with SLVERR, one
+                                                                 beat per cycle plus 100 cycles,
+                                                                 new ones SLVERR, doorbells once
+                                                                 and in order, no SLVERR request
+                                                                 executed after the return, exact
+                                                                 traffic after healing
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle

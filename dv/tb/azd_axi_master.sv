@@ -88,7 +88,15 @@ module azd_axi_master
   // and the writes answered, for the tests that follow what the far completer executed
   longint unsigned slverr_cycle[int unsigned];
   int slverr_beat[int unsigned];
+
+  // SLVERR responses of a failure leave in acceptance order, and no other beat comes between the SLVERR
+  // beats of one read
+  longint unsigned slverr_read_order;
+  longint unsigned slverr_write_order;
+  int slverr_read_open;
   bit log_writes;
+  bit log_read_order;
+  bit [AZD_AXI_ID_W:0] read_order[$];
   azd_axi_txn writes_done[$];
 
   // b and r as last seen stalled, for the stability check
@@ -112,6 +120,7 @@ module azd_axi_master
     id_range = Ids;
     max_active = 48;
     log_writes = 0;
+    log_read_order = 0;
     w_beat = 0;
     in_flight = 0;
     cycle = 0;
@@ -121,6 +130,9 @@ module azd_axi_master
     r_beats = 0;
     created = 0;
     accepted_writes = 0;
+    slverr_read_order = 0;
+    slverr_write_order = 0;
+    slverr_read_open = -1;
     errors = 0;
     b_stalled = 0;
     r_stalled = 0;
@@ -329,6 +341,7 @@ module azd_axi_master
     end
     w_beat = 0;
     in_flight = 0;
+    slverr_read_open = -1;
   endfunction
 
   function automatic int accepted_open();
@@ -428,7 +441,15 @@ module azd_axi_master
           fail($sformatf("BID %0d with no write of that ID outstanding", bid));
         else begin
           t = b_wait[bid].pop_front();
-          if (bresp == AxiSlvErr && axi_memory_resp(t) != AxiSlvErr) slverr_cycle[t.tag] = cycle;
+          if (bresp == AxiSlvErr && axi_memory_resp(t) != AxiSlvErr) begin
+            slverr_cycle[t.tag] = cycle;
+            if (t.accepted_cycle < slverr_write_order)
+              fail(
+                  $sformatf(
+                  "SLVERR for write tag %0d id %0d after one for a write accepted later", t.tag, bid
+                  ));
+            slverr_write_order = t.accepted_cycle;
+          end
           refm.axi_write_response(t, bresp, cycle);
           if (log_writes) writes_done.push_back(t);
           writes++;
@@ -455,6 +476,7 @@ module azd_axi_master
       r_held = {rid, rdata, rresp, rlast};
       if (rvalid && rready) begin
         r_beats++;
+        if (log_read_order) read_order.push_back({rlast, rid});
         if (r_wait[rid].size() == 0)
           fail($sformatf("RID %0d with no read of that ID outstanding", rid));
         else begin
@@ -469,6 +491,13 @@ module azd_axi_master
                  t.tag,
                  rid
                  ));
+          if (slverr_read_open >= 0 && slverr_read_open != int'(t.tag))
+            fail($sformatf(
+                 "beat of read tag %0d id %0d inside the SLVERR beats of read tag %0d",
+                 t.tag,
+                 rid,
+                 slverr_read_open
+                 ));
           if (rresp == AxiSlvErr && axi_memory_resp(
                   t
               ) != AxiSlvErr && !slverr_cycle.exists(
@@ -476,7 +505,13 @@ module azd_axi_master
               )) begin
             slverr_cycle[t.tag] = cycle;
             slverr_beat[t.tag]  = t.done_beats;
+            if (t.accepted_cycle < slverr_read_order)
+              fail($sformatf(
+                   "SLVERR for read tag %0d id %0d after one for a read accepted later", t.tag, rid
+                   ));
+            slverr_read_order = t.accepted_cycle;
           end
+          slverr_read_open = slverr_cycle.exists(t.tag) && !rlast ? int'(t.tag) : -1;
           refm.axi_read_beat(t, rdata, rresp, rlast, cycle);
           if (t.completed) begin
             void'(r_wait[rid].pop_front());

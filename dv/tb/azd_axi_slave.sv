@@ -70,6 +70,8 @@ module azd_axi_slave
     longint unsigned cycle;
   } issue_t;
   bit log_issues;
+  bit log_read_order;
+  bit [AZD_AXI_ID_W:0] read_order[$];
   issue_t issue_log[$];
 
   bit [7:0] memory[longint unsigned];
@@ -131,6 +133,7 @@ module azd_axi_slave
     interleaved_beats = 0;
     active_max = 0;
     log_issues = 0;
+    log_read_order = 0;
     w_beat = 0;
     presented = -1;
     last_id = -1;
@@ -350,6 +353,7 @@ module azd_axi_slave
       // read data, beats from the memory as it is when they are sent
       if (rvalid && rready) begin
         r_beats++;
+        if (log_read_order) read_order.push_back({rlast, rid});
         if (rlast) begin
           reads_active.delete(presented);
           active_beat.delete(presented);

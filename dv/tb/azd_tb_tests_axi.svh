@@ -232,7 +232,7 @@ function automatic bit axi_test_selected();
       selected("top_axi_rate_write") || selected("top_axi_rate_read") || selected("top_axi_rate_loaded") ||
       selected("top_single_channel_64") || selected("top_axi_read_interleave") || selected("top_link_fail_inflight") ||
       selected("top_peer_reset_resp") || selected("top_interleave_reset") || selected("top_link_fail_exec") ||
-      selected("top_link_fail_one_side");
+      selected("top_far_fail_axi");
 endfunction
 
 // random gaps and ready rates on all five channels of both AXI ports and on the doorbells
@@ -311,6 +311,38 @@ function automatic int master_in_flight(int side);
   return side == 0 ? side_a.axi_master.in_flight : side_b.axi_master.in_flight;
 endfunction
 
+// read data leaves each requester beat for beat in the order its far memory returned it
+function automatic void read_order_start();
+  side_a.axi_master.log_read_order = 1;
+  side_b.axi_master.log_read_order = 1;
+  side_a.axi_slave.log_read_order = 1;
+  side_b.axi_slave.log_read_order = 1;
+endfunction
+
+function automatic void read_order_check();
+  for (int r = 0; r < 2; r++) begin
+    int beats;
+    beats = r == 0 ? side_b.axi_slave.read_order.size() : side_a.axi_slave.read_order.size();
+    if (beats != (r == 0 ? side_a.axi_master.read_order.size() : side_b.axi_master.read_order.size()))
+      check_fail($sformatf("requester %0d returned %0d read beats, its far memory %0d", r,
+                           r == 0 ? side_a.axi_master.read_order.size() : side_b.axi_master.read_order.size(), beats));
+    for (int i = 0; i < beats; i++) begin
+      bit [AZD_AXI_ID_W:0] memory_beat;
+      bit [AZD_AXI_ID_W:0] port_beat;
+      memory_beat = r == 0 ? side_b.axi_slave.read_order[i] : side_a.axi_slave.read_order[i];
+      if (i >= (r == 0 ? side_a.axi_master.read_order.size() : side_b.axi_master.read_order.size())) break;
+      port_beat = r == 0 ? side_a.axi_master.read_order[i] : side_b.axi_master.read_order[i];
+      if (memory_beat != port_beat) begin
+        check_fail($sformatf("requester %0d read beat %0d has ID %0d RLAST %0d, its far memory returned ID %0d RLAST %0d",
+                             r, i, port_beat[AZD_AXI_ID_W-1:0], port_beat[AZD_AXI_ID_W],
+                             memory_beat[AZD_AXI_ID_W-1:0], memory_beat[AZD_AXI_ID_W]));
+        break;
+      end
+    end
+    $display("requester %0d: %0d read beats in the order of its far memory", r, beats);
+  end
+endfunction
+
 // random reads and writes both ways with backpressure everywhere, beside packet traffic on every channel
 task automatic test_axi_random();
   bit [AZD_PKT_CHANNELS-1:0] stalled = '0;
@@ -327,6 +359,7 @@ task automatic test_axi_random();
     feed(0, 1, 1518, 0, stalled, 2);
     feed(1, 1, 1518, 0, stalled, 2);
   join_none
+  read_order_start();
   fork
     axi_random(0, axi_count, 500);
     axi_random(1, axi_count, 500);
@@ -335,6 +368,7 @@ task automatic test_axi_random();
   feeder_stop = 1;
   drain(200000);
   axi_memory_check();
+  read_order_check();
   finish_test();
 endtask
 
@@ -1250,6 +1284,7 @@ task automatic test_axi_read_interleave();
   join_none
 
   // reads are held at the memories in stretches so that several of different IDs start together
+  read_order_start();
   fork
     axi_random(0, axi_count, 350);
     axi_random(1, axi_count, 350);
@@ -1276,6 +1311,7 @@ task automatic test_axi_read_interleave();
       side_b.axi_slave.interleaved_beats, side_b.axi_slave.active_max);
   if (side_a.axi_slave.interleaved_beats == 0 || side_b.axi_slave.interleaved_beats == 0)
     fail_now("a completer memory never interleaved read data");
+  read_order_check();
   tunnel_report();
   finish_test();
 endtask
@@ -1828,6 +1864,7 @@ task automatic test_link_fail_exec();
     axi_random(1, 30, 500);
   join
   axi_wait_idle(50000);
+  memories_quiet(100000);
 
   // the lanes return
   for (int l = 0; l < Lanes; l++) begin
@@ -1875,20 +1912,50 @@ always @(posedge clk)
     if (side_b.irq && irq_cycle[1] == '1) irq_cycle[1] = cycle;
   end
 
+// response beats that requester r still owes to transaction t on s_axi, one per cycle at best
+function automatic int beats_owed(azd_axi_txn t);
+  return t.write ? 1 + t.beats - t.w_sent : t.beats - t.done_beats;
+endfunction
+
+// waits until neither far memory has had a request open for 1000 cycles, so that every completer has issued
+// all the requests it received before a failure
+task automatic memories_quiet(int max_cycles);
+  longint unsigned start;
+  int quiet;
+  start = cycle;
+  quiet = 0;
+  while (quiet < 1000) begin
+    if (cycle - start > max_cycles) fail_now("the far memories never went quiet");
+    if (side_a.axi_slave.writes_open.size() + side_a.axi_slave.b_queue.size() + side_a.axi_slave.r_pending.size() +
+        side_a.axi_slave.reads_active.size() + side_b.axi_slave.writes_open.size() + side_b.axi_slave.b_queue.size() +
+        side_b.axi_slave.r_pending.size() + side_b.axi_slave.reads_active.size() == 0 && !side_a.axi_slave.awvalid &&
+        !side_a.axi_slave.arvalid && !side_b.axi_slave.awvalid && !side_b.axi_slave.arvalid)
+      quiet++;
+    else quiet = 0;
+    @(posedge clk);
+  end
+endtask
+
 // nine lanes stick in the direction into side f only, so that only f's receiver is left with fewer than
-// eight healthy lanes. Side f enters FAIL, and the other side, whose own receiver stays healthy, must end
-// its outstanding transactions with SLVERR within the bound of the specification and answer new ones with
-// SLVERR. Doorbells are neither lost nor duplicated. Once the lanes heal, the tunnel carries exact
-// traffic both ways again.
-task automatic test_link_fail_one_side();
+// eight healthy lanes. Side f enters FAIL and sends STATE down, and the other side o sees the failure at
+// the next diagnostic word, one metaframe later at most, raises LINK_FAIL, ends its outstanding
+// transactions with SLVERR and answers new ones with SLVERR. Each response beat o owes then leaves within
+// one cycle of the previous one, with the master always ready, plus a pipeline allowance. Doorbells are
+// neither lost nor duplicated, nothing answered with SLVERR executes once the link is up again, and once
+// the lanes heal the tunnel carries exact traffic both ways.
+localparam int FarFailPipeline = 100;
+
+task automatic test_far_fail_axi();
   azd_axi_txn open_at_fail[$];
   int lanes[$];
   int f;
   int o;
-  longint unsigned fail_at;
+  int owed;
   longint unsigned last_end;
   longint unsigned start;
+  longint unsigned detect_bound;
   longint unsigned bound;
+  bit [31:0] value;
   f = 1;
   void'($value$plusargs("fail_side=%d", f));
   o = 1 - f;
@@ -1946,12 +2013,18 @@ task automatic test_link_fail_one_side();
     if (cycle - start > 120 * mf_len + 40000) fail_now($sformatf("side %0d never raised LINK_FAIL", f));
     @(posedge clk);
   end
-  fail_at = irq_cycle[f];
-  bound = 16 * mf_len;
+  repeat (16) @(posedge clk);
   refm.axi_event_effect(f);
-  $display("LINK_FAIL at side %0d at cycle %0d", f, fail_at);
 
-  // the other side ends what it has outstanding, taking write data and responses at once
+  // the other side sees the failure at the next diagnostic word from side f
+  detect_bound = irq_cycle[f] + (2 * mf_len * 67) / 64 + FarFailPipeline;
+  while (irq_cycle[o] == '1 && cycle <= detect_bound) @(posedge clk);
+  if (irq_cycle[o] == '1 || irq_cycle[o] > detect_bound)
+    fail_now($sformatf("side %0d raised no LINK_FAIL by cycle %0d, side %0d raised it at cycle %0d", o,
+                       detect_bound, f, irq_cycle[f]));
+  $display("LINK_FAIL at side %0d at cycle %0d and at side %0d at cycle %0d", f, irq_cycle[f], o, irq_cycle[o]);
+
+  // it then ends what it has outstanding, taking write data and responses at once
   if (o == 0) begin
     side_a.axi_master.aw_gap_permille = 0;
     side_a.axi_master.w_gap_permille = 0;
@@ -1963,23 +2036,29 @@ task automatic test_link_fail_one_side();
     side_b.axi_master.bready_permille = 1000;
     side_b.axi_master.rready_permille = 1000;
   end
-  foreach (refm.axi_active[o][i]) if (refm.axi_active[o][i].accepted_cycle != 0) open_at_fail.push_back(refm.axi_active[o][i]);
-  last_end = fail_at;
-  foreach (open_at_fail[i]) begin
-    while (!open_at_fail[i].completed) begin
-      if (cycle > fail_at + bound) begin
-        check_fail($sformatf("side %0d: %s still open %0d cycles after side %0d raised LINK_FAIL, bound %0d", o,
-                             refm.axi_describe(open_at_fail[i]), cycle - fail_at, f, bound));
-        break;
-      end
-      @(posedge clk);
-    end
-    if (open_at_fail[i].completed && open_at_fail[i].completed_cycle > last_end)
-      last_end = open_at_fail[i].completed_cycle;
+  owed = 0;
+  foreach (refm.axi_active[o][i])
+  if (refm.axi_active[o][i].accepted_cycle != 0 && !refm.axi_active[o][i].completed) begin
+    open_at_fail.push_back(refm.axi_active[o][i]);
+    owed += beats_owed(refm.axi_active[o][i]);
   end
-  $display("side %0d ended its %0d transactions open at the failure within %0d cycles of LINK_FAIL at side %0d (bound %0d)",
-           o, open_at_fail.size(), last_end - fail_at, f, bound);
+  bound = cycle + owed + FarFailPipeline;
+  repeat (16) @(posedge clk);
   refm.axi_event_effect(o);
+  last_end = cycle;
+  foreach (open_at_fail[i]) begin
+    while (!open_at_fail[i].completed && cycle <= bound) @(posedge clk);
+    if (!open_at_fail[i].completed) begin
+      check_fail($sformatf("side %0d: %s still open at cycle %0d, %0d cycles after its LINK_FAIL", o,
+                           refm.axi_describe(open_at_fail[i]), cycle, cycle - irq_cycle[o]));
+      break;
+    end
+    if (open_at_fail[i].completed_cycle > last_end) last_end = open_at_fail[i].completed_cycle;
+  end
+  $display("side %0d ended its %0d open transactions (%0d beats owed) %0d cycles after its LINK_FAIL, bound %0d",
+           o, open_at_fail.size(), owed, last_end - irq_cycle[o], bound - irq_cycle[o]);
+  reg_read(o, AZD_REG_LINK_STATUS, value);
+  if (!value[AZD_LS_LINK_FAIL]) check_fail($sformatf("side %0d LINK_STATUS.LINK_FAIL clear while side %0d is in FAIL", o, f));
   exec_arm();
   axi_backpressure(0, 200);
   axi_backpressure(1, 200);
@@ -1993,6 +2072,7 @@ task automatic test_link_fail_one_side();
     axi_random(1, 30, 500);
   join
   axi_wait_idle(50000);
+  memories_quiet(100000);
 
   // the lanes heal
   for (int l = 0; l < Lanes; l++) begin
@@ -2003,6 +2083,8 @@ task automatic test_link_fail_one_side();
   exec_mark_link_up();
   refm.axi_event_end(0);
   refm.axi_event_end(1);
+  reg_read(o, AZD_REG_LINK_STATUS, value);
+  if (value[AZD_LS_LINK_FAIL]) check_fail($sformatf("side %0d LINK_STATUS.LINK_FAIL set with the link up", o));
   repeat (6 * mf_len) @(posedge clk);
   fork
     axi_random(0, 60, 500);
@@ -2047,5 +2129,5 @@ initial begin
   if (selected("top_peer_reset_resp")) test_peer_reset_resp();
   if (selected("top_interleave_reset")) test_interleave_reset();
   if (selected("top_link_fail_exec")) test_link_fail_exec();
-  if (selected("top_link_fail_one_side")) test_link_fail_one_side();
+  if (selected("top_far_fail_axi")) test_far_fail_axi();
 end
