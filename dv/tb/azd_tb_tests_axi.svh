@@ -1088,13 +1088,12 @@ function automatic void tunnel_report();
       r, tl_requests[r], tl_responses[r], tl_resp_total[r], tl_late_words[r], tl_orphan_words[r] + tl_orphan_words[1-r]);
 endfunction
 
-// what each completer executed of the requests its requester answered with SLVERR. After a peer reset
-// such a request may be issued, and a write may write its first beats as sent, only until the link is up
-// again. After a link failure it may also execute later, at most once and before every request accepted
-// after the failure, which the completer order check of the reference model covers. Each such write
-// leaves the far memory exactly as the completer wrote it. Writes in flight never overlap another
-// transaction in flight, so the reference memory takes the written beats of an answered write once it is
-// answered, and those that follow as they are written.
+// what each completer executed of the requests its requester answered with SLVERR. Such a request may be
+// issued, and a write may write its first beats as sent, only if the completer had received it before the
+// event, and never ahead of a request received later, which the completer order check of the reference
+// model covers. Each such write leaves the far memory exactly as the completer wrote it. Writes in flight
+// never overlap another transaction in flight, so the reference memory takes the written beats of an
+// answered write once it is answered, and those that follow as they are written.
 bit exec_check = 0;
 longint unsigned exec_link_up[2] = '{'1, '1};
 bit exec_resolved[int unsigned];
@@ -1185,8 +1184,9 @@ always @(negedge clk)
   end
 
 // requests answered SLVERR before the link was up again and issued, or written with data, after it; the
-// link is up again no later than the first REPLAY_START of the completer side after the event. Only a
-// peer reset forbids them, so after a link failure they are counted.
+// link is up again no later than the first REPLAY_START of the completer side after the event. A peer
+// reset forbids them. After a link failure only a request the completer received before the failure may
+// still be issued, so a test that lets the far memories drain before the link returns forbids them too.
 function automatic void exec_final(bit allowed);
   longint unsigned answered;
   foreach (exec_events[i]) begin
@@ -1389,6 +1389,7 @@ task automatic test_link_fail_inflight();
     axi_random(1, 30, 500);
   join
   axi_wait_idle(50000);
+  memories_quiet(100000);
 
   // the lanes return; nothing answered before may execute once the link is up again
   for (int l = 0; l < Lanes; l++) begin
@@ -1416,9 +1417,9 @@ task automatic test_link_fail_inflight();
   axi_wait_idle(200000);
   drain(200000);
   axi_memory_check();
-  exec_final(1);
+  exec_final(0);
   $display(
-      "link up again for requests of a at cycle %0d and of b at cycle %0d; requests answered SLVERR and executed after that (allowed after a failure): %0d and %0d; writes answered SLVERR: %0d and %0d, of which written in part or whole: %0d and %0d",
+      "link up again for requests of a at cycle %0d and of b at cycle %0d; requests answered SLVERR and executed after that: %0d and %0d; writes answered SLVERR: %0d and %0d, of which written in part or whole: %0d and %0d",
       exec_link_up[0], exec_link_up[1], exec_after_slverr[0], exec_after_slverr[1], exec_slverr_writes[0],
       exec_slverr_writes[1], exec_slverr_applied[0], exec_slverr_applied[1]);
   if (exec_slverr_writes[0] + exec_slverr_writes[1] == 0) fail_now("no write was answered with SLVERR");
