@@ -228,9 +228,10 @@ top_axi_read_interleave  random reads and writes both ways with  invariants, eac
                          of up to 2, 4, 8 or 16 reads            beats seen at both memories
 top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, a request
                          nine lanes stick each way, then the     answered SLVERR executed at most
-                         lanes return                            once and ahead of later requests,
-                                                                 no packet lost, each memory equal
-                                                                 to the model byte for byte
+                         lanes return once the memories have     once, ahead of later requests and
+                         drained                                 never after the return, no packet
+                                                                 lost, each memory equal to the
+                                                                 model byte for byte
 top_peer_reset_resp      a side is reset while long reads are    no hang, new reads of the same IDs
                          in flight both ways and read data is    get their own data, no response
                          taken slowly                            exceeds the words its tag reserved
