@@ -228,8 +228,9 @@ top_axi_read_interleave  random reads and writes both ways with  invariants, eac
                          of up to 2, 4, 8 or 16 reads            beats seen at both memories
 top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, a request
                          nine lanes stick each way, then the     answered SLVERR executed at most
-                         lanes return once the memories have     once, ahead of later requests and
-                         drained                                 never after the return, no packet
+                         lanes return                            once and ahead of later requests,
+                                                                 never if it was not on the link
+                                                                 before the failure, no packet
                                                                  lost, each memory equal to the
                                                                  model byte for byte
 top_peer_reset_resp      a side is reset while long reads are    no hang, new reads of the same IDs
@@ -240,10 +241,9 @@ top_interleave_reset     the far side is reset while its         each read open 
                          several IDs and the requester holds     with SLVERR fill, the surviving
                          RREADY low from the reset on            completer finishes its reads
 top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
-                         wait in both transmit queues and one    executes after the link is up
-                         has just been sent, at a time that      again once the memories have
-                         varies with the seed, then recover      drained, each memory equal to
-                                                                 the model byte for byte,
+                         wait in both transmit queues and one    that was not on the link before
+                         has just been sent, at a time that      the failure executes, each memory
+                         varies with the seed, then recover      equal to the model byte for byte,
                                                                  doorbells once and in order
 top_far_fail_axi         nine lanes stick into one side only,    the other side raises LINK_FAIL
                          then heal, either side                  within two metaframes and ends its
@@ -251,8 +251,9 @@ top_far_fail_axi         nine lanes stick into one side only,    the other side 
                                                                  beat per cycle plus 100 cycles,
                                                                  new ones SLVERR, doorbells once
                                                                  and in order, no SLVERR request
-                                                                 executed after the return, exact
-                                                                 traffic after healing
+                                                                 executed that was not on the link
+                                                                 before the failure, exact traffic
+                                                                 after healing
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle

@@ -901,6 +901,8 @@ endtask
 localparam int TunnelHdrWrite = 63;
 localparam int TunnelHdrLenLo = 48;
 localparam int TunnelHdrTagLo = 22;
+localparam int TunnelHdrOffsetLo = 14;
+localparam int TunnelEnd = 2;
 localparam int TunnelTags = 64;
 
 // per requester: response words its requests called for and response words it was sent, per tag
@@ -910,6 +912,9 @@ bit tl_tag_seen[2][TunnelTags];
 bit tl_retired[2][TunnelTags];
 int tl_current_tag[2];
 longint unsigned tl_requests[2];
+bit [63:0] tl_req_header[2];
+int tl_req_position[2];
+longint unsigned tl_on_link[string];
 longint unsigned tl_write_requests[2];
 longint unsigned tl_last_write_cycle[2];
 longint unsigned tl_responses[2];
@@ -927,6 +932,9 @@ bit tl_burst_open[2];
 int tl_burst_channel[2];
 int tl_req_left[2];
 int tl_resp_left[2];
+int tl_resp_beat[2];
+bit tl_resp_has_word[2];
+bit tl_resp_end[2];
 int tl_resp_tag[2];
 bit tl_resp_flagged[2];
 bit tl_req_synced[2];
@@ -959,6 +967,16 @@ function automatic void tunnel_stream_restart(int s);
   tl_resp_flagged[s] = 0;
 endfunction
 
+// a request as its header and address word show it on the link
+function automatic string request_key(int s, bit [63:0] header, bit [63:0] address);
+  return $sformatf("%0d %0d %0d %0d %h", s, header[TunnelHdrWrite], header[61:56], header[TunnelHdrLenLo+:8],
+                   address[47:0]);
+endfunction
+
+function automatic string txn_key(azd_axi_txn t);
+  return $sformatf("%0d %0d %0d %0d %h", t.dir, t.write, t.id, t.beats - 1, t.addr);
+endfunction
+
 function automatic void tunnel_data_word(int s, bit [63:0] word);
   int r;
   int tag;
@@ -985,21 +1003,43 @@ function automatic void tunnel_data_word(int s, bit [63:0] word);
       tl_tag_seen[s][tag] = 1;
       tl_current_tag[s] = tag;
       tl_requests[s]++;
+      tl_req_header[s] = word;
+      tl_req_position[s] = 0;
       if (word[TunnelHdrWrite]) begin
         tl_write_requests[s]++;
         tl_last_write_cycle[s] = cycle;
       end
-    end else tl_req_left[s]--;
+    end else begin
+      tl_req_left[s]--;
+      tl_req_position[s]++;
+      if (tl_req_position[s] == 1 && !tl_on_link.exists(request_key(s, tl_req_header[s], word)))
+        tl_on_link[request_key(s, tl_req_header[s], word)] = cycle;
+    end
   end else if (tl_burst_channel[s] == AZD_CH_AXI_RSP) begin
+
+    // a read response packet ends with the beat whose END is set; the header of a packet with OFFSET above 0
+    // carries END for its first beat, which then has no response word
     r = 1 - s;
     if (tl_resp_left[s] == 0) begin
       tl_resp_tag[s] = int'(word[TunnelHdrTagLo+:6]);
-      beats = int'(word[TunnelHdrLenLo+:8]) + 1;
-      tl_resp_left[s] = word[TunnelHdrWrite] ? 1 : 1 + 9 * beats;
       tl_resp_flagged[s] = 0;
       tl_responses[r]++;
+      if (!word[TunnelHdrWrite]) begin
+        tl_resp_left[s] = 1;
+        tl_resp_has_word[s] = word[TunnelHdrOffsetLo+:8] == 0;
+        tl_resp_beat[s] = tl_resp_has_word[s] ? 9 : 8;
+        tl_resp_end[s] = word[TunnelEnd];
+      end
+    end else begin
+      tl_resp_beat[s]--;
+      if (tl_resp_beat[s] == 0) begin
+        if (tl_resp_has_word[s] ? word[TunnelEnd] : tl_resp_end[s]) tl_resp_left[s] = 0;
+        else begin
+          tl_resp_beat[s] = 9;
+          tl_resp_has_word[s] = 1;
+        end
+      end
     end
-    tl_resp_left[s]--;
     tag = tl_resp_tag[s];
     tl_resp_words[r][tag]++;
     tl_resp_total[r]++;
@@ -1046,8 +1086,7 @@ function automatic void tunnel_beat(int s, bit [AZD_BEAT_W-1:0] data, bit [AZD_B
         tl_burst_channel[s] = int'(word[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO]);
         if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_RSP && tl_resp_synced[s] &&
             tl_resp_left[s] != 0)
-          check_fail($sformatf("stream %0d: a channel 65 packet starts with %0d words of the last one missing",
-                               s, tl_resp_left[s]));
+          check_fail($sformatf("stream %0d: a channel 65 packet starts before the last one ended", s));
         if (kind == AZD_CW_BURST_SOP && tl_burst_channel[s] == AZD_CH_AXI_RSP) begin
           tl_resp_synced[s] = 1;
           tl_resp_left[s] = 0;
@@ -1182,6 +1221,27 @@ always @(negedge clk)
     while (side_b.axi_master.writes_done.size() > 0 && side_b.axi_master.writes_done[0].completed_cycle + 2 < cycle)
       exec_resolve(1, side_b.axi_master.writes_done.pop_front());
   end
+
+// a request ended with SLVERR by a link failure that had not been sent on the link before the failure was in
+// the transmit queue, and it must never be issued
+function automatic void exec_unsent_check(longint unsigned fail_a, longint unsigned fail_b);
+  int checked;
+  checked = 0;
+  foreach (exec_events[i])
+  if (exec_events[i].beat < 0 && slverr_of(exec_events[i].dir, exec_events[i].sent.tag) != '1) begin
+    longint unsigned fail_at;
+    fail_at = exec_events[i].dir == 0 ? fail_a : fail_b;
+    checked++;
+    if (!tl_on_link.exists(txn_key(exec_events[i].sent)) || tl_on_link[txn_key(exec_events[i].sent)] > fail_at)
+      check_fail($sformatf("dir %0d completer issued %s at cycle %0d, answered SLVERR at cycle %0d and first sent on the link %s",
+                           exec_events[i].dir, refm.axi_describe(exec_events[i].sent), exec_events[i].at,
+                           slverr_of(exec_events[i].dir, exec_events[i].sent.tag),
+                           tl_on_link.exists(txn_key(exec_events[i].sent)) ?
+                           $sformatf("at cycle %0d, after the failure at cycle %0d", tl_on_link[txn_key(exec_events[i].sent)], fail_at) :
+                           "never"));
+  end
+  $display("requests ended with SLVERR by the failure and issued by a completer: %0d, each sent on the link before the failure", checked);
+endfunction
 
 // requests answered SLVERR before the link was up again and issued, or written with data, after it; the
 // link is up again no later than the first REPLAY_START of the completer side after the event. A peer
@@ -1389,9 +1449,8 @@ task automatic test_link_fail_inflight();
     axi_random(1, 30, 500);
   join
   axi_wait_idle(50000);
-  memories_quiet(100000);
 
-  // the lanes return; nothing answered before may execute once the link is up again
+  // the lanes return
   for (int l = 0; l < Lanes; l++) begin
     phy_ab.unstick(l);
     phy_ba.unstick(l);
@@ -1417,7 +1476,8 @@ task automatic test_link_fail_inflight();
   axi_wait_idle(200000);
   drain(200000);
   axi_memory_check();
-  exec_final(0);
+  exec_final(1);
+  exec_unsent_check(fail_at, fail_at);
   $display(
       "link up again for requests of a at cycle %0d and of b at cycle %0d; requests answered SLVERR and executed after that: %0d and %0d; writes answered SLVERR: %0d and %0d, of which written in part or whole: %0d and %0d",
       exec_link_up[0], exec_link_up[1], exec_after_slverr[0], exec_after_slverr[1], exec_slverr_writes[0],
@@ -1731,6 +1791,7 @@ task automatic db_feed();
   side_b.doorbell.ready_permille = 700;
   while (!db_stop) begin
     repeat (20 + $urandom_range(300)) @(posedge clk);
+    if (db_stop) break;
     side_a.doorbell.push({$urandom, $urandom});
     side_b.doorbell.push({$urandom, $urandom});
   end
@@ -1787,14 +1848,15 @@ endfunction
 
 // long writes both ways into slow far memories, so that writes wait in the transmit queues and travel in
 // the replay buffers, when nine lanes stick in each direction at a time that varies with the seed. Every
-// transaction ended with SLVERR by the failure is followed at the far memory, and none may execute after
-// the link is up again.
+// transaction ended with SLVERR by the failure is followed at the far memory. One that had not been sent
+// on the link before the failure never executes, and the rest execute at most once.
 task automatic test_link_fail_exec();
   int lanes[$];
   bit found;
   longint unsigned start;
   longint unsigned queued[2];
   longint unsigned unissued[2];
+  longint unsigned fail_at;
   power_on();
   axi_backpressure(0, 200);
   axi_backpressure(1, 200);
@@ -1845,6 +1907,7 @@ task automatic test_link_fail_exec();
   unissued[1] = tl_requests[1] - side_a.axi_slave.aw_count - side_a.axi_slave.ar_count;
   refm.axi_event_start(0);
   refm.axi_event_start(1);
+  fail_at = cycle;
   $display(
       "nine lanes stuck each way at cycle %0d: writes accepted and not on the link %0d and %0d, requests on the link and not issued %0d and %0d",
       cycle, queued[0], queued[1], unissued[0], unissued[1]);
@@ -1868,7 +1931,6 @@ task automatic test_link_fail_exec();
     axi_random(1, 30, 500);
   join
   axi_wait_idle(50000);
-  memories_quiet(100000);
 
   // the lanes return
   for (int l = 0; l < Lanes; l++) begin
@@ -1899,7 +1961,8 @@ task automatic test_link_fail_exec();
   memory_idle_check(0);
   memory_idle_check(1);
   axi_memory_check();
-  exec_final(0);
+  exec_final(1);
+  exec_unsent_check(fail_at, fail_at);
   exec_summary(0);
   exec_summary(1);
   if (exec_slverr_writes[0] + exec_slverr_writes[1] == 0) check_fail("no write was ended with SLVERR by the failure");
@@ -1921,32 +1984,13 @@ function automatic int beats_owed(azd_axi_txn t);
   return t.write ? 1 + t.beats - t.w_sent : t.beats - t.done_beats;
 endfunction
 
-// waits until neither far memory has had a request open for 1000 cycles, so that every completer has issued
-// all the requests it received before a failure
-task automatic memories_quiet(int max_cycles);
-  longint unsigned start;
-  int quiet;
-  start = cycle;
-  quiet = 0;
-  while (quiet < 1000) begin
-    if (cycle - start > max_cycles) fail_now("the far memories never went quiet");
-    if (side_a.axi_slave.writes_open.size() + side_a.axi_slave.b_queue.size() + side_a.axi_slave.r_pending.size() +
-        side_a.axi_slave.reads_active.size() + side_b.axi_slave.writes_open.size() + side_b.axi_slave.b_queue.size() +
-        side_b.axi_slave.r_pending.size() + side_b.axi_slave.reads_active.size() == 0 && !side_a.axi_slave.awvalid &&
-        !side_a.axi_slave.arvalid && !side_b.axi_slave.awvalid && !side_b.axi_slave.arvalid)
-      quiet++;
-    else quiet = 0;
-    @(posedge clk);
-  end
-endtask
-
 // nine lanes stick in the direction into side f only, so that only f's receiver is left with fewer than
 // eight healthy lanes. Side f enters FAIL and sends STATE down, and the other side o sees the failure at
 // the next diagnostic word, one metaframe later at most, raises LINK_FAIL, ends its outstanding
 // transactions with SLVERR and answers new ones with SLVERR. Each response beat o owes then leaves within
 // one cycle of the previous one, with the master always ready, plus a pipeline allowance. Doorbells are
-// neither lost nor duplicated, nothing answered with SLVERR executes once the link is up again, and once
-// the lanes heal the tunnel carries exact traffic both ways.
+// neither lost nor duplicated, a request ended with SLVERR that had not been sent on the link before the
+// failure never executes, and once the lanes heal the tunnel carries exact traffic both ways.
 localparam int FarFailPipeline = 100;
 
 task automatic test_far_fail_axi();
@@ -1960,6 +2004,8 @@ task automatic test_far_fail_axi();
   longint unsigned detect_bound;
   longint unsigned bound;
   bit [31:0] value;
+  longint unsigned stuck_at;
+  longint unsigned created_before[2];
   f = 1;
   void'($value$plusargs("fail_side=%d", f));
   o = 1 - f;
@@ -1991,9 +2037,11 @@ task automatic test_far_fail_axi();
   side_b.axi_slave.ready_permille = 300;
   side_a.axi_master.max_beats = 64;
   side_b.axi_master.max_beats = 64;
+  created_before[0] = side_a.axi_master.created;
+  created_before[1] = side_b.axi_master.created;
   fork
-    axi_random(0, 60, 600);
-    axi_random(1, 60, 600);
+    axi_random(0, 300, 600);
+    axi_random(1, 300, 600);
   join_none
   start = cycle;
   while (master_in_flight(0) < 8 || master_in_flight(1) < 8) begin
@@ -2007,6 +2055,7 @@ task automatic test_far_fail_axi();
   lanes.shuffle();
   refm.axi_event_start(0);
   refm.axi_event_start(1);
+  stuck_at = cycle;
   $display("nine lanes into side %0d stuck at cycle %0d with %0d and %0d transactions in flight", f, cycle,
            master_in_flight(0), master_in_flight(1));
   for (int i = 0; i < 9; i++)
@@ -2059,6 +2108,7 @@ task automatic test_far_fail_axi();
     end
     if (open_at_fail[i].completed_cycle > last_end) last_end = open_at_fail[i].completed_cycle;
   end
+  if (open_at_fail.size() == 0) check_fail($sformatf("side %0d had no transaction open at its LINK_FAIL", o));
   $display("side %0d ended its %0d open transactions (%0d beats owed) %0d cycles after its LINK_FAIL, bound %0d",
            o, open_at_fail.size(), owed, last_end - irq_cycle[o], bound - irq_cycle[o]);
   reg_read(o, AZD_REG_LINK_STATUS, value);
@@ -2068,15 +2118,14 @@ task automatic test_far_fail_axi();
   axi_backpressure(1, 200);
   side_a.axi_slave.ready_permille = 800;
   side_b.axi_slave.ready_permille = 800;
+  // the random traffic goes on while the failure lasts, so that new transactions are answered with SLVERR
+  // without being sent
+  start = cycle;
+  while (side_a.axi_master.created < created_before[0] + 300 || side_b.axi_master.created < created_before[1] + 300) begin
+    if (cycle - start > 200000) fail_now("random traffic never finished during the failure");
+    @(posedge clk);
+  end
   axi_wait_idle(100000);
-
-  // new transactions on both sides are answered with SLVERR without being sent
-  fork
-    axi_random(0, 30, 500);
-    axi_random(1, 30, 500);
-  join
-  axi_wait_idle(50000);
-  memories_quiet(100000);
 
   // the lanes heal
   for (int l = 0; l < Lanes; l++) begin
@@ -2107,7 +2156,8 @@ task automatic test_far_fail_axi();
   memory_idle_check(0);
   memory_idle_check(1);
   axi_memory_check();
-  exec_final(0);
+  exec_final(1);
+  exec_unsent_check(o == 0 ? stuck_at : irq_cycle[f], o == 1 ? stuck_at : irq_cycle[f]);
   exec_summary(0);
   exec_summary(1);
   tunnel_report();
