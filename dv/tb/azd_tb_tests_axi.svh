@@ -1857,6 +1857,7 @@ task automatic test_link_fail_exec();
   longint unsigned queued[2];
   longint unsigned unissued[2];
   longint unsigned fail_at;
+  longint unsigned created_before[2];
   power_on();
   axi_backpressure(0, 200);
   axi_backpressure(1, 200);
@@ -1882,6 +1883,8 @@ task automatic test_link_fail_exec();
   side_b.axi_slave.ready_permille = 200;
   side_a.axi_master.max_beats = 64;
   side_b.axi_master.max_beats = 64;
+  created_before[0] = side_a.axi_master.created;
+  created_before[1] = side_b.axi_master.created;
   fork
     axi_random(0, 80, 800);
     axi_random(1, 80, 800);
@@ -1925,6 +1928,11 @@ task automatic test_link_fail_exec();
   $display("LINK_FAIL on both sides at cycle %0d", cycle);
   side_a.axi_slave.ready_permille = 800;
   side_b.axi_slave.ready_permille = 800;
+  start = cycle;
+  while (side_a.axi_master.created < created_before[0] + 80 || side_b.axi_master.created < created_before[1] + 80) begin
+    if (cycle - start > 200000) fail_now("random traffic never finished during the failure");
+    @(posedge clk);
+  end
   axi_wait_idle(100000);
   fork
     axi_random(0, 30, 500);
