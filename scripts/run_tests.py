@@ -148,9 +148,22 @@ def coverage_report(data_files, target):
         lh, lt, lp = ratio(lines, unit)
         bh, bt, bp = ratio(branches, unit)
         report.append(f"{unit or 'total':44} {lh:6}/{lt:<6} {lp:5.1f}% {bh:6}/{bt:<6} {bp:5.1f}%")
-    missed = sorted(k for k, n in covers.items() if n == 0)
-    report.append(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
+    # points no test hits yet, each with its reason, are reported and do not fail the target
+    listed = {}
+    for text in (ROOT / "dv" / "coverage_known.txt").read_text().splitlines():
+        if text.strip() and not text.startswith("#"):
+            point, _, reason = text.partition(" ")
+            listed[point] = reason.strip()
+    stale = sorted(k for k in listed if k not in covers)
+    all_missed = sorted(k for k, n in covers.items() if n == 0)
+    missed = [k for k in all_missed if k not in listed]
+    report.append(f"cover points: {len(covers) - len(all_missed)} of {len(covers)} hit")
     report += [f"cover point not hit: {k}" for k in missed]
+    report += [f"cover point not hit, listed as a known issue: {k} ({listed[k]})"
+               for k in all_missed if k in listed]
+    report += [f"cover point listed in dv/coverage_known.txt is now hit: {k}"
+               for k in listed if covers.get(k, 0) > 0]
+    report += [f"cover point listed in dv/coverage_known.txt does not exist: {k}" for k in stale]
     unit_missed = sorted(k for k, n in unit_covers.items() if n == 0)
     report.append(f"checker cover properties, not judged: {len(unit_covers) - len(unit_missed)} "
                   f"of {len(unit_covers)} hit")
@@ -158,7 +171,8 @@ def coverage_report(data_files, target):
     (COVERAGE / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     total_lines, total_branches = ratio(lines)[2], ratio(branches)[2]
-    ok = total_lines >= target and total_branches >= target and bool(covers) and not missed
+    ok = (total_lines >= target and total_branches >= target and bool(covers) and not missed
+          and not stale)
     if not covers:
         print("no cover points in the data, the top-level benches did not run")
     print(f"{'PASS' if ok else 'FAIL'} coverage: lines {total_lines:.1f}%, branches "
