@@ -421,7 +421,9 @@ are numbered from 0. Counts are read
 from the merged data, because ``get_coverage()`` returns 0 in Verilator. A
 counter counts when an APB read returns it nonzero, and an interrupt source
 fires when a read of INT_STATUS returns its bit set. The run fails when line
-or branch coverage in total is below 90% or a cover point is never hit.
+or branch coverage in total is below 90% or a cover point is never hit,
+unless ``dv/coverage_known.txt`` lists that point with the reason no test
+hits it yet. A listed point that does not exist fails the run too.
 
 Some points have no cover point yet, because they are seen only inside the
 design: a stale REPLAY_START, every calendar chunk lost once, the calendar

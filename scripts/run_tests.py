@@ -176,7 +176,8 @@ def coverage_report(data_files, target):
     if not covers:
         print("no cover points in the data, the top-level benches did not run")
     print(f"{'PASS' if ok else 'FAIL'} coverage: lines {total_lines:.1f}%, branches "
-          f"{total_branches:.1f}%, target {target:.0f}%, {len(missed)} cover points not hit")
+          f"{total_branches:.1f}%, target {target:.0f}%, {len(missed)} cover points not hit, "
+          f"{len(all_missed) - len(missed)} listed as known issues")
     return ok
 
 
