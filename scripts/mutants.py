@@ -173,8 +173,7 @@ def build_and_run(work, obj, bench, tests, timeout):
                 continue
             text = result.stdout + result.stderr
             (obj / f"{test}.log").write_text(text)
-            passed = result.returncode == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
-            results[test] = "passed" if passed else "failed"
+            results[test] = "passed" if run_tests.test_passed(result.returncode, text) else "failed"
     return results
 
 

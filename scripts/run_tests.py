@@ -64,6 +64,11 @@ def compile_bench(name, flist, jobs, build=BUILD, coverage=True):
     return code == 0, log
 
 
+def test_passed(code, text):
+    """The pass rule of a run: exit code 0, a TEST PASSED line and no TEST FAILED line."""
+    return code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+
+
 def run_one(name, test, args, timeout, build=BUILD):
     exe = build / name / "Vtb"
     log = build / name / f"{test}.log"
@@ -76,7 +81,7 @@ def run_one(name, test, args, timeout, build=BUILD):
     except subprocess.TimeoutExpired:
         return False, f"wall-clock limit of {timeout} s", log, time.time() - start
     text = log.read_text(errors="replace")
-    passed = code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    passed = test_passed(code, text)
     reason = ""
     if not passed:
         bad = [l for l in text.splitlines() if "TEST FAILED" in l or "Error" in l]
