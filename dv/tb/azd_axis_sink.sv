@@ -27,6 +27,8 @@ module azd_axis_sink
   int chan_off_permille;
   int chan_on_permille;
   bit [AZD_SLICE_CHANNELS-1:0] stall_mask;
+  // TREADY from the test when 0 or 1, random when negative
+  int ready_force;
 
   azd_pkt assembly[AZD_SLICE_CHANNELS];
   bit chan_state[AZD_SLICE_CHANNELS];
@@ -54,6 +56,7 @@ module azd_axis_sink
     chan_off_permille = 0;
     chan_on_permille = 1000;
     stall_mask = '0;
+    ready_force = -1;
     cycle = 0;
     transfers = 0;
     bytes = 0;
@@ -182,7 +185,8 @@ module azd_axis_sink
       chan_state[c] = next;
       chan_ready[c] <= next;
     end
-    tready <= $urandom_range(999) < ready_permille;
+    next = $urandom_range(999) < ready_permille;
+    tready <= ready_force < 0 ? next : ready_force[0];
   end
 
 endmodule

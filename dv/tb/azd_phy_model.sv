@@ -77,6 +77,7 @@ module azd_phy_model
   bit track;
   bit debug;
   bit damage[LANES];
+  int damage_bit;
   edit_t edits[LANES][$];
   int edits_applied[EditKinds];
   int rt_position[LANES];
@@ -95,6 +96,19 @@ module azd_phy_model
   } flight_t;
   flight_t flights[$];
   flight_t arrivals[$];
+
+  // sequence gap: the newest three payload rows as sent, per lane
+  localparam int GapRows = 3;
+  bit gap_armed;
+  int gaps_applied;
+  int gap_position;
+  longint unsigned push_count[LANES];
+  bit [66:0] row_block[LANES][GapRows];
+  bit [63:0] row_plain[LANES][GapRows];
+  bit [57:0] row_state[LANES][GapRows];
+  bit [31:0] row_crc32[LANES][GapRows];
+  int row_position[LANES][GapRows];
+  longint unsigned row_push[LANES][GapRows];
 
   initial begin
     for (int l = 0; l < LANES; l++) begin
@@ -127,8 +141,19 @@ module azd_phy_model
     end
     rt_insert_permille = 0;
     rt_delete_permille = 0;
+    gap_armed = 0;
+    gaps_applied = 0;
+    gap_position = -1;
+    for (int l = 0; l < LANES; l++) begin
+      push_count[l] = 0;
+      for (int r = 0; r < GapRows; r++) begin
+        row_position[l][r] = -1;
+        row_push[l][r] = 0;
+      end
+    end
     track = 0;
     debug = 0;
+    damage_bit = 0;
     for (int k = 0; k < EditKinds; k++) edits_applied[k] = 0;
     for (int l = 0; l < LANES; l++) begin
       rt_position[l] = -1;
@@ -268,6 +293,12 @@ module azd_phy_model
     end
   endfunction
 
+  // the next suitable payload row is replaced on every lane by the row after it, so the receiver
+  // counts exactly one beat off its count; needs tracked lanes without skew
+  function automatic void sequence_gap();
+    gap_armed = 1;
+  endfunction
+
   // every tracked lane away from its sync word, so that edits queued now arm in the same metaframe
   function automatic bit mid_metaframe(int length);
     for (int l = 0; l < LANES; l++)
@@ -300,6 +331,7 @@ module azd_phy_model
   function automatic void push_delay(int lane, bit [66:0] block, int bits);
     delay_buf[lane] = (delay_buf[lane] << bits) | BufW'(block);
     delay_count[lane] += bits;
+    push_count[lane]++;
   endfunction
 
   // the edited block is the newest in the delay line
@@ -410,12 +442,67 @@ module azd_phy_model
     bit framing;
     framing = block[65:64] == AZD_FRM_CTRL && !scrambled;
     if (scrambled) begin
+      for (int r = GapRows - 1; r > 0; r--) begin
+        row_block[lane][r] = row_block[lane][r-1];
+        row_plain[lane][r] = row_plain[lane][r-1];
+        row_state[lane][r] = row_state[lane][r-1];
+        row_crc32[lane][r] = row_crc32[lane][r-1];
+        row_position[lane][r] = row_position[lane][r-1];
+        row_push[lane][r] = row_push[lane][r-1];
+      end
+      row_plain[lane][0] = plain;
+      row_state[lane][0] = rt_out_state[lane];
+      row_crc32[lane][0] = rt_crc32[lane];
+      row_position[lane][0] = rt_position[lane];
+      row_push[lane][0] = push_count[lane] + 1;
       raw = scramble_word(plain, rt_out_state[lane]);
       block[63:0] = block[66] ? ~raw : raw;
     end
     if (!(framing && (plain == AZD_SKIP_WORD || plain == AZD_SYNC_WORD)))
       rt_crc32[lane] = crc32_word(rt_crc32[lane], plain);
+    if (scrambled) row_block[lane][0] = block;
     push_delay(lane, block, 67);
+  endfunction
+
+  // a row closes its data when its last word is a burst or idle word
+  function automatic bit row_closed(int row);
+    bit [63:0] word;
+    word = row_plain[LANES-1][row];
+    return row_block[LANES-1][row][65:64] == AZD_FRM_CTRL &&
+        word[AZD_CW_KIND_HI:AZD_CW_KIND_LO] inside {AZD_CW_BURST, AZD_CW_BURST_SOP, AZD_CW_IDLE};
+  endfunction
+
+  // rows q-2, q-1 and q are the newest three pushes of every lane at the same positions and each
+  // closes its data, so the copy of row q in the slot of row q-1 checks equal in CRC24 and differs
+  // in its sequence fold alone, and the row q after it is in order again
+  function automatic void try_sequence_gap();
+    bit [57:0] state;
+    bit [63:0] raw;
+    bit [66:0] block;
+    bit inverted;
+    for (int l = 0; l < LANES; l++) begin
+      if (!rt_enable[l] || !rt_locked[l] || skew_blocks[l] != 0) return;
+      for (int r = 0; r < GapRows; r++)
+      if (row_push[l][r] != push_count[l] - longint'(r) ||
+          row_position[l][r] != row_position[0][0] - r || row_position[l][r] < 3)
+        return;
+    end
+    for (int r = 0; r < GapRows; r++) if (!row_closed(r)) return;
+    for (int l = 0; l < LANES; l++) begin
+      state = row_state[l][1];
+      raw = scramble_word(row_plain[l][0], state);
+      inverted = row_block[l][1][66];
+      block = {inverted, row_block[l][0][65:64], inverted ? ~raw : raw};
+      delay_buf[l][134-1-:67] = block;
+      rt_crc32[l] = crc32_word(crc32_word(row_crc32[l][1], row_plain[l][0]), row_plain[l][0]);
+      rt_dirty[l] = 1;
+      row_block[l][1] = block;
+      row_plain[l][1] = row_plain[l][0];
+    end
+    gap_armed = 0;
+    gaps_applied++;
+    gap_position = row_position[0][1];
+    if (debug) $display("%s: row %0d replaced by row %0d on every lane", NAME, gap_position, gap_position + 1);
   endfunction
 
   function automatic void edit_block(int lane, bit [66:0] block);
@@ -553,7 +640,7 @@ module azd_phy_model
       end
       default: begin
         // damage mode: one payload bit of every scrambled word, framing and diagnostic words intact
-        if (damage[lane] && scrambled) plain[0] ^= 1'b1;
+        if (damage[lane] && scrambled) plain[damage_bit] ^= 1'b1;
         emit_block(lane, block, plain, scrambled);
       end
     endcase
@@ -606,6 +693,7 @@ module azd_phy_model
       rx_lock[l] <= lock_drop[l] == 0 && !lock_down[l];
       if (lock_drop[l] > 0) lock_drop[l]--;
     end
+    if (gap_armed && track) try_sequence_gap();
   end
 
 endmodule

@@ -837,6 +837,7 @@ task automatic test_repair(string mode);
 endtask
 
 `include "azd_tb_tests_fault.svh"
+`include "azd_tb_tests_counters.svh"
 
 // each test runs from its own initial block, which keeps the generated code of one test apart from the others
 function automatic bit selected(string name);
@@ -912,7 +913,7 @@ initial begin
           "top_fc_loop"
       ) || selected(
           "top_pkt_counters"
-      ) || axi_test_selected() || fault_selected()))
+      ) || axi_test_selected() || fault_selected() || counters_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
