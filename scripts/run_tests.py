@@ -135,6 +135,10 @@ def coverage_report(data_files, target):
         elif kind == "covergroup" and source.endswith("azd_tb_cover.sv") and "bin_type" not in fields:
             key = fields.get("h", "")
             covers[key] = covers.get(key, 0) + count
+        elif kind == "covergroup" and source.startswith("dv/unit/") and "bin_type" not in fields:
+            # cover points of the test plan that only a unit bench reaches, named after the bench
+            key = f"{source.split('/')[2]}:{fields.get('h', '')}"
+            covers[key] = covers.get(key, 0) + count
         elif kind == "user" and source.startswith("rtl/checkers/"):
             key = f"{source.split('/')[-1]}:{fields.get('o', '')}"
             unit_covers[key] = unit_covers.get(key, 0) + count

@@ -419,6 +419,113 @@ module tb;
     end
   endtask
 
+  // a clearing write of counter c with k events of that counter in its access cycle
+  task automatic clear_with_events(int b, int c, int k);
+    @(negedge clk);
+    psel = 0;
+    psel[b] = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'h100 + 12'(4 * c);
+    pwdata = $urandom;
+    @(negedge clk);
+    penable = 1;
+    if (c < 19) cnt_ev = 19'(k) << c;
+    else cnt_pkt = 6'(k) << 2 * (c - 19);
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+    cnt_ev = 0;
+    cnt_pkt = 0;
+  endtask
+
+  task automatic count_events(int c, int k);
+    @(negedge clk);
+    if (c < 19) cnt_ev = 19'(k > 0) << c;
+    else cnt_pkt = 6'(k) << 2 * (c - 19);
+    @(negedge clk);
+    cnt_ev  = 0;
+    cnt_pkt = 0;
+  endtask
+
+  // every counter of each build stops at all ones, and a clearing write keeps the events of its
+  // own cycle, also when the counter was at all ones
+  task automatic run_saturation();
+    int k;
+    for (int b = 0; b < 2; b++)
+    for (int c = 0; c < NCNT; c++) begin
+      if (b == 0) g_dut[0].dut.reg_cnt[c] = 32'hFFFF_FFFD;
+      else g_dut[1].dut.reg_cnt[c] = 32'hFFFF_FFFD;
+      count_events(c, 1);
+      rd_exp(b, 12'h100 + 12'(4 * c), 32'hFFFF_FFFE, $sformatf("counter %0d one below all ones", c));
+      count_events(c, c < 19 ? 1 : 3);
+      rd_exp(b, 12'h100 + 12'(4 * c), 32'hFFFF_FFFF, $sformatf("counter %0d reaching all ones", c));
+      count_events(c, c < 19 ? 1 : 3);
+      count_events(c, c < 19 ? 1 : 2);
+      rd_exp(b, 12'h100 + 12'(4 * c), 32'hFFFF_FFFF, $sformatf("counter %0d saturated", c));
+      k = c < 19 ? 1 : 1 + c % 3;
+      clear_with_events(b, c, k);
+      rd_exp(b, 12'h100 + 12'(4 * c), k, $sformatf("counter %0d cleared at all ones with %0d events in the write's cycle", c, k));
+      clear_with_events(b, c, 0);
+      rd_exp(b, 12'h100 + 12'(4 * c), 0, $sformatf("counter %0d cleared without events", c));
+      if (c >= 19) begin
+        for (int n = 1; n <= 3; n++) begin
+          k = 1 + $urandom_range(2);
+          count_events(c, 2);
+          clear_with_events(b, c, n);
+          count_events(c, k);
+          rd_exp(b, 12'h100 + 12'(4 * c), n + k,
+                 $sformatf("counter %0d, %0d packets in the clearing cycle and %0d after", c, n, k));
+          clear_with_events(b, c, 0);
+        end
+      end
+    end
+  endtask
+
+  // an interrupt source that fires in the cycle of its W1C write keeps its bit set
+  task automatic run_interrupt_clear_event();
+    wr(0, 12'h064, 0);
+    wr(0, 12'h060, 32'h7F);
+    for (int k = 0; k < NINT; k++) begin
+      @(negedge clk);
+      if (k == 6) cnt_ev = 19'(1) << (k + $urandom_range(12));
+      else int_ev = 7'(1) << k;
+      @(negedge clk);
+      cnt_ev = 0;
+      int_ev = 0;
+      rd_exp(0, 12'h060, 32'(1) << k, $sformatf("interrupt source %0d set", k));
+      @(negedge clk);
+      psel = 2'b01;
+      penable = 0;
+      pwrite = 1;
+      paddr = 12'h060;
+      pwdata = 32'(1) << k;
+      @(negedge clk);
+      penable = 1;
+      if (k == 6) cnt_ev = 19'(1) << $urandom_range(18);
+      else int_ev = 7'(1) << k;
+      @(negedge clk);
+      psel = 0;
+      penable = 0;
+      cnt_ev = 0;
+      int_ev = 0;
+      rd_exp(0, 12'h060, 32'(1) << k, $sformatf("interrupt source %0d firing in the cycle of its W1C write", k));
+      wr(0, 12'h060, 32'(1) << k);
+      rd_exp(0, 12'h060, 0, $sformatf("interrupt source %0d cleared", k));
+    end
+  endtask
+
+  // cover points: each counter read at all ones, and each read after a clear with events in its cycle
+  covergroup cg_saturated with function sample (int index);
+    coverpoint index {bins counter[] = {[0 : NCNT - 1]};}
+  endgroup
+  cg_saturated saturated_cov = new;
+  always @(posedge clk)
+    for (int b = 0; b < 2; b++)
+    for (int c = 0; c < NCNT; c++)
+    if (psel[b] && penable && !pwrite && paddr == 12'h100 + 12'(4 * c) && prdata[b] == '1)
+      saturated_cov.sample(c);
+
   // an access whose access phase falls in reset fails, the first one after reset works
   task automatic run_reset();
     logic [31:0] rd;
@@ -501,7 +608,9 @@ module tb;
         run_build(0);
         run_build(1);
         run_counters();
+        run_saturation();
         run_interrupts();
+        run_interrupt_clear_event();
         run_reset();
       end
       begin
