@@ -152,6 +152,17 @@ def coverage_report(data_files, target):
         hit = sum(1 for k in keys if table[k])
         return hit, len(keys), 100.0 * hit / len(keys) if keys else 100.0
 
+    # a file of rtl/ without any line point must carry its reason in dv/coverage.vlt
+    reasons = {}
+    for text in (ROOT / "dv" / "coverage.vlt").read_text().splitlines():
+        if text.startswith("// unmeasured "):
+            path, _, reason = text[len("// unmeasured "):].partition(":")
+            reasons[path.strip()] = reason.strip()
+    measured = {key[0] for key in lines}
+    unmeasured = sorted(str(f.relative_to(ROOT)) for f in (ROOT / "rtl").rglob("*.v")
+                        if str(f.relative_to(ROOT)) not in measured)
+    unexplained = [f for f in unmeasured if f not in reasons]
+
     report = [f"{'unit':44} {'lines':>16} {'branches':>16}"]
     for unit in units + [None]:
         lh, lt, lp = ratio(lines, unit)
@@ -173,6 +184,9 @@ def coverage_report(data_files, target):
     report += [f"cover point listed in dv/coverage_known.txt is now hit: {k}"
                for k in listed if covers.get(k, 0) > 0]
     report += [f"cover point listed in dv/coverage_known.txt does not exist: {k}" for k in stale]
+    report += [f"file without line points, reason in dv/coverage.vlt: {f}" for f in unmeasured
+               if f in reasons]
+    report += [f"file without line points and no reason in dv/coverage.vlt: {f}" for f in unexplained]
     unit_missed = sorted(k for k, n in unit_covers.items() if n == 0)
     report.append(f"checker cover properties, not judged: {len(unit_covers) - len(unit_missed)} "
                   f"of {len(unit_covers)} hit")
@@ -181,7 +195,7 @@ def coverage_report(data_files, target):
     print("\n".join(report))
     total_lines, total_branches = ratio(lines)[2], ratio(branches)[2]
     ok = (total_lines >= target and total_branches >= target and bool(covers) and not missed
-          and not stale)
+          and not stale and not unexplained)
     if not covers:
         print("no cover points in the data, the top-level benches did not run")
     print(f"{'PASS' if ok else 'FAIL'} coverage: lines {total_lines:.1f}%, branches "
