@@ -122,7 +122,10 @@ oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
 link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
                freeze, retrain
 regs           every register's reset value and access type, PSLVERR cases,
-               counter saturation and clear, W1C, ``irq``
+               every counter of both builds saturating at all ones, a clearing
+               write with 0 to 3 events in its own cycle (also at all ones),
+               W1C, an interrupt source firing in the cycle of its W1C write,
+               ``irq``
 proto_rxbuf    every word and end flag of one channel against the sent stream,
                with packets of two channels in up to three segments per beat,
                closes with and without words, random pops, flushes in
@@ -348,6 +351,23 @@ top_stalled_sink_replay  one sink channel stalled for the whole  the other 31 ch
 top_fault_mix            every fault above at random times and   invariants, counters of the
                          lanes under random traffic, 8 seeds     injected kinds count, seeds,
                                                                  fault counts and bytes printed
+top_seq_gap              a payload row replaced by the next row  SEQ_GAP equal to the gaps, one
+                         on every lane of one direction, twice   replay each, CRC24, CRC32,
+                         each way, where each of the three rows  ACK_TIMEOUT and CAL_TIMEOUT zero,
+                         ends in a burst or idle word            no loss
+top_reverse_stall        every word of one direction damaged in  CAL_TIMEOUT one per stall,
+                         a CRC24 bit for 400 cycles, twice b to  ACK_TIMEOUT 1 at a for the long
+                         a and once a to b, then for 1,600       stall and 0 otherwise, no loss
+                         cycles b to a, with the acknowledge
+                         timer of the stalled direction's
+                         transmitter off
+top_align_loss           a lane skewed by 48 blocks, past the    ALIGN_LOSS 1, RETRAIN 2, 16 lanes
+                         hunt window, during a requested         after the skew is removed, no
+                         retrain, then the skew removed          loss
+top_counter_clear        RX_PKTS cleared while egress is held    each count equals the packet ends
+                         so that one or two packet ends fall in  from the write's cycle on
+                         the write's cycle, then RX_PKTS and
+                         TX_PKTS cleared under random traffic
 top_soak                 ``make soak``: 500,000 cycles at 1e-6   no corruption, loss or
                          per bit per lane with error bursts and  duplication, goodput at least 80%
                          retimers adding and dropping skips      of the error-free window
@@ -363,7 +383,17 @@ that a write clears every counter and that INT_STATUS clears by W1C. Counters
 19 to 21 are compared with the packet ends seen at the stream ports, which
 are in turn compared with the packet counts of the reference model.
 Saturation at all ones cannot be reached from the ports in simulation and is
-left to the ``regs`` unit bench.
+left to the ``regs`` unit bench. A clearing write with events in its own cycle
+is judged at the top level on the packet counters, whose events the testbench
+sees at the stream ports.
+
+In ``top_seq_gap`` the PHY model replaces a row by the row after it only when
+the row before, the row itself and the row after each end in a burst or idle
+word. The copy then passes bits 23:8 of its CRC24 and fails its sequence fold
+alone, and the repeated row is in order again, so exactly one beat is off the
+receiver's count. In ``top_reverse_stall`` the damaged bit is bit 16 of every
+scrambled word, inside the CRC24 remainder that the parser checks, so no
+calendar word or acknowledge of the stalled direction passes.
 
 The PHY model edits the retimed stream of each lane by metaframe position. It
 follows each lane's scrambler state, so it can drop, repeat or change a
@@ -425,11 +455,41 @@ or branch coverage in total is below 90% or a cover point is never hit,
 unless ``dv/coverage_known.txt`` lists that point with the reason no test
 hits it yet. A listed point that does not exist fails the run too.
 
-Some points have no cover point yet, because they are seen only inside the
-design: a stale REPLAY_START, every calendar chunk lost once, the calendar
-age forcing XOFF, the share limit acting, a request waiting for its
-reservation, counter saturation (reached only in the ``regs`` bench) and the
-C2C error recovery rules.
+Points that are decided inside the design are covered from what the
+testbench sees:
+
+* a stale REPLAY_START is a REPLAY_START that echoes a request id the far
+  receiver sent before its latest SEQ_SYNC (``c_stale_replay_start``);
+* a calendar chunk is lost when a control word is flagged bad on the checked
+  beat bus while the receiver's chunk count is known (``cg_chunk_lost``, one
+  bin per chunk);
+* the calendar age forcing XOFF is the CAL_TIMEOUT bin of ``cg_counting``;
+* the share limit acts when one packet channel of a slice stays XOFF at the
+  far scheduler while another channel of the same slice is XON for 400
+  cycles, longer than a calendar round in either build (``c_share_limit``),
+  since the pool limits and the calendar age act on every channel of a slice
+  alike;
+* a request waits for its reservation when AWVALID, or ARVALID with no write
+  open, is refused with fewer than 32 transactions outstanding
+  (``c_reservation_wait``). A full table of 64 transactions refuses it the
+  same way, which needs one transaction to stay open while 63 younger ones
+  complete;
+* counter saturation is ``cg_saturated`` of the ``regs`` bench, one bin per
+  counter, hit when a counter reads all ones. The coverage report judges the
+  cover groups of unit benches with those of the top level.
+
+The C2C error recovery rules have no cover item. Which rule flags a packet is
+decided inside the parser, several rules can flag the same packet, and at the
+ports every rule shows as a flagged packet, which the C2C scoreboard checks
+in every C2C error test.
+
+Verilator evaluates the constant functions of the CRC units
+(``azd_crc24_beat``, ``azd_crc32_64``) only at elaboration, where they build
+the xor masks of localparams, so their lines are excluded in
+``dv/coverage.vlt``. ``azd_crc32_64`` is then left with continuous
+assignments only, which line coverage does not instrument. A file of
+``rtl/`` without line points must be named with its reason in
+``dv/coverage.vlt``, or ``make coverage`` fails.
 
 Targets
 -------

@@ -158,6 +158,28 @@ module azd_tb_cover
     cover property (@(posedge clk) (xon & ~xon_last) != '0);
   end
 
+  // the share limit: one packet channel of a slice advertised XOFF while another channel of the
+  // same slice is XON, for longer than a calendar round takes in either build; the pool limits and
+  // the calendar age act on every channel of a slice alike
+  localparam int ShareLimitCycles = 400;
+  for (genvar t = 0; t < 2; t++) begin : g_share
+    int split_cycles;
+    logic split;
+    always_comb begin
+      logic [1:0] any_on, any_off;
+      any_on  = '0;
+      any_off = '0;
+      for (int c = 0; c < AZD_PKT_CHANNELS; c++)
+      if (tb.sched_xon[t][c]) any_on[c%2] = 1;
+      else any_off[c%2] = 1;
+      split = (any_on & any_off) != '0;
+    end
+    initial split_cycles = 0;
+    always @(posedge clk) split_cycles = split ? split_cycles + 1 : 0;
+    c_share_limit :
+    cover property (@(posedge clk) split_cycles == ShareLimitCycles);
+  end
+
   // lanes: skew and skips
   always @(posedge clk)
     for (int l = 0; l < LANES; l++) begin
@@ -270,6 +292,77 @@ module azd_tb_cover
       cover property (@(posedge clk) seq_wrap);
     end
 
+    // calendar chunk lost at a receiver: a control word flagged bad on the checked beat bus, while
+    // the receiver counted the chunks of the round from its reset-calendar word
+    covergroup cg_chunk_lost with function sample (int index);
+      coverpoint index {bins chunk[] = {[0 : AZD_CAL_WORDS - 1]};}
+    endgroup
+    cg_chunk_lost chunk_lost_cov = new;
+    logic checked_valid[2];
+    logic [AZD_BEAT_W-1:0] checked_data[2];
+    logic [AZD_BEAT_WORDS-1:0] checked_ctrl[2], checked_good[2], checked_bad[2];
+    assign checked_valid[0] = tb.side_a.u_dut.u_core.pc_valid;
+    assign checked_data[0] = tb.side_a.u_dut.u_core.pc_data;
+    assign checked_ctrl[0] = tb.side_a.u_dut.u_core.pc_ctrl;
+    assign checked_good[0] = tb.side_a.u_dut.u_core.pc_good;
+    assign checked_bad[0] = tb.side_a.u_dut.u_core.pc_bad;
+    assign checked_valid[1] = tb.side_b.u_dut.u_core.pc_valid;
+    assign checked_data[1] = tb.side_b.u_dut.u_core.pc_data;
+    assign checked_ctrl[1] = tb.side_b.u_dut.u_core.pc_ctrl;
+    assign checked_good[1] = tb.side_b.u_dut.u_core.pc_good;
+    assign checked_bad[1] = tb.side_b.u_dut.u_core.pc_bad;
+    int chunk_next[2];
+    initial chunk_next = '{-1, -1};
+    always @(posedge clk)
+      for (int r = 0; r < 2; r++)
+      if (checked_valid[r])
+        for (int i = 0; i < AZD_BEAT_WORDS; i++)
+        if (checked_ctrl[r][i]) begin
+          if (checked_good[r][i]) begin
+            if (checked_data[r][64*i+AZD_CW_RSTCAL]) chunk_next[r] = 1;
+            else if (chunk_next[r] >= 0 && chunk_next[r] < AZD_CAL_WORDS) chunk_next[r]++;
+            else chunk_next[r] = -1;
+          end else if (checked_bad[r][i]) begin
+            if (chunk_next[r] >= 0 && chunk_next[r] < AZD_CAL_WORDS) chunk_lost_cov.sample(chunk_next[r]);
+            chunk_next[r] = -1;
+          end
+        end
+
+    // stale REPLAY_START: it echoes a request id that the far receiver sent before its latest
+    // SEQ_SYNC, which starts the interval of accepted ids after link-up and after every halt
+    for (genvar d = 0; d < 2; d++) begin : g_stale
+      longint unsigned request_index[256];
+      bit request_seen[256];
+      longint unsigned sent;
+      longint unsigned sync_index;
+      logic [7:0] id;
+      assign id = row_data[1-d][AZD_CW_REQID_HI:AZD_CW_REQID_LO];
+      logic [7:0] echoed;
+      assign echoed = row_data[d][AZD_CW_REQID_HI:AZD_CW_REQID_LO];
+      bit stale;
+      initial begin
+        sent = 0;
+        sync_index = 0;
+        foreach (request_seen[i]) request_seen[i] = 0;
+      end
+      always @(posedge clk) begin
+        stale = 0;
+        if (!tb.rst_n_a || !tb.rst_n_b) foreach (request_seen[i]) request_seen[i] = 0;
+        if (link_beat[1-d] && (link_type[1-d] == AZD_LTYPE_RETRY_REQ ||
+                               link_type[1-d] == AZD_LTYPE_SEQ_SYNC)) begin
+          sent++;
+          request_index[id] = sent;
+          request_seen[id] = 1;
+          if (link_type[1-d] == AZD_LTYPE_SEQ_SYNC) sync_index = sent;
+        end
+        if (link_beat[d] && link_type[d] == AZD_LTYPE_REPLAY_START && request_seen[echoed] &&
+            request_index[echoed] < sync_index)
+          stale = 1;
+      end
+      c_stale_replay_start :
+      cover property (@(posedge clk) stale);
+    end
+
     // AXI reads of 256 beats and 32 transactions outstanding at each requester
     for (genvar s = 0; s < 2; s++) begin : g_axi
       logic ar_take, aw_take, r_done, b_done, read_256;
@@ -291,6 +384,36 @@ module azd_tb_cover
       always @(posedge clk)
         if (s == 0 ? !tb.rst_n_a : !tb.rst_n_b) outstanding = 0;
         else outstanding += int'(ar_take) + int'(aw_take) - int'(r_done) - int'(b_done);
+
+      // a request refused with fewer than 32 transactions outstanding, a write at any time and a
+      // read while no write is open, so that only its reservation or a full table of 64 holds it
+      logic aw_wait, ar_wait, side_reset;
+      int writes_open;
+      int since_reset;
+      if (s == 0) begin : g_wait_a
+        assign aw_wait = tb.side_a.s_awvalid && !tb.side_a.s_awready;
+        assign ar_wait = tb.side_a.s_arvalid && !tb.side_a.s_arready;
+        assign side_reset = !tb.rst_n_a;
+      end else begin : g_wait_b
+        assign aw_wait = tb.side_b.s_awvalid && !tb.side_b.s_awready;
+        assign ar_wait = tb.side_b.s_arvalid && !tb.side_b.s_arready;
+        assign side_reset = !tb.rst_n_b;
+      end
+      initial begin
+        writes_open = 0;
+        since_reset = 0;
+      end
+      always @(posedge clk)
+        if (side_reset) begin
+          writes_open = 0;
+          since_reset = 0;
+        end else begin
+          writes_open += int'(aw_take) - int'(b_done);
+          since_reset++;
+        end
+      c_reservation_wait :
+      cover property (@(posedge clk)
+          since_reset > 16 && outstanding < 32 && (aw_wait || (ar_wait && writes_open == 0)));
 
       c_read_256 :
       cover property (@(posedge clk) read_256);
