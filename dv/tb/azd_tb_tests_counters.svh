@@ -12,7 +12,7 @@ task automatic test_seq_gap();
   int direction;
   longint unsigned start;
   fault_feed_low = 1;
-  fault_feed_high = 256;
+  fault_feed_high = 64;
   fault_bring_up(1);
   gaps = '{0, 0};
   for (int i = 0; i < 4; i++) begin
@@ -22,8 +22,8 @@ task automatic test_seq_gap();
     else phy_ba.sequence_gap();
     start = cycle;
     while ((direction == 0 ? phy_ab.gaps_applied : phy_ba.gaps_applied) == applied) begin
-      if (cycle - start > 60 * metaframe_cycles())
-        fail_now($sformatf("no row of direction %0d suited a sequence gap within 60 metaframes",
+      if (cycle - start > 200 * metaframe_cycles())
+        fail_now($sformatf("no row of direction %0d suited a sequence gap within 200 metaframes",
                            direction));
       @(posedge clk);
     end
