@@ -81,7 +81,9 @@ The test command is `make ci`. It runs:
 - `make coverage`: merges the data of the last `make test` and reports line
   and branch coverage of `rtl/` against 90% and the cover points of the test
   plan. A cover point that no test hits yet is listed with its reason in
-  `dv/coverage_known.txt`, reported, and does not fail the target.
+  `dv/coverage_known.txt`, reported, and does not fail the target. A file of
+  `rtl/` without line points fails the target unless `dv/coverage.vlt`
+  gives its reason.
 
 `make ci` starts `make test` first and runs the other stages beside it, and
 prints the test log last. In a fresh clone on an 8-core machine it took 29 minutes.
@@ -142,6 +144,10 @@ followed by a flagged packet on its channel. The link-fault tests
 (`top_block_slip` to `top_fault_mix`, doc/verification.rst) inject each
 fault of the requirements under packet and tunnel traffic and compare every
 counter and interrupt bit read over APB with what was injected.
+`top_seq_gap`, `top_reverse_stall` and `top_align_loss` do the same for
+SEQ_GAP, CAL_TIMEOUT, ACK_TIMEOUT and ALIGN_LOSS, and `top_counter_clear`
+clears the packet counters with packet ends in the cycle of the clearing
+write.
 
 Synthesis of units alone on ASAP7 at the slow corner (2.78 ns, 834 ps port
 delays, before placement):
@@ -306,11 +312,3 @@ a weakness, with its reason.
   case with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
-- Counter saturation at all ones cannot be reached from the ports in a
-  top-level simulation, and the count of an event in the cycle of a clearing
-  write is not checked at the top level.
-- Coverage reports `azd_crc32_64.v` with none of its 19 lines hit and
-  `azd_crc24_beat.v` with 42 of 67, although both units work in every
-  top-level test. The lines are probably those of functions that Verilator
-  evaluates only at elaboration; neither file has an exclusion with its
-  reason yet.
