@@ -54,15 +54,20 @@ clean:
 
 # SymbiYosys proofs of dv/formal as file_task, two at a time, longest first; the formal
 # include is the shipped one with the small widths of the proofs, and must follow it
-FORMAL_PROOFS ?= replay_halts replay_safety replay_cover replay_progress guard_prove rowpool_prove guard_cover rowpool_cover
+FORMAL_PROOFS ?= replay_safety replay_cover replay_halts lists_prove replay_progress rowpool_prove guard_prove guard_cover lists_cover rowpool_cover
 FORMAL_TIMEOUT ?= 420
 FORMAL_WIDTHS := -e 's/AZD_BEAT_WORDS = 16;/AZD_BEAT_WORDS = 4;/' -e 's/AZD_POS_W = 4;/AZD_POS_W = 2;/' \
   -e 's/AZD_SEQ_W = 8;/AZD_SEQ_W = 4;/' -e 's/AZD_REPLAY_DEPTH = 256;/AZD_REPLAY_DEPTH = 16;/' \
   -e 's/AZD_POOL_ROWS = 512;/AZD_POOL_ROWS = 8;/' -e 's/AZD_POOL_ROW_W = 9;/AZD_POOL_ROW_W = 3;/'
+# the list proof has its own include with two channels and a pool of two rows
+FORMAL_LISTS_WIDTHS := $(subst AZD_POOL_ROWS = 8,AZD_POOL_ROWS = 2,$(subst AZD_POOL_ROW_W = 3,AZD_POOL_ROW_W = 1,$(FORMAL_WIDTHS))) \
+  -e 's/AZD_SLICE_CHANNELS = 32;/AZD_SLICE_CHANNELS = 2;/' -e 's/AZD_TDEST_W = 5;/AZD_TDEST_W = 1;/'
 FORMAL_RESULTS := $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
 formal:
 	@sed $(FORMAL_WIDTHS) rtl/include/azd_defs.vh | cmp -s - dv/formal/include/azd_defs.vh || \
 	  { echo "formal: dv/formal/include/azd_defs.vh does not follow rtl/include/azd_defs.vh"; exit 1; }
+	@sed $(FORMAL_LISTS_WIDTHS) rtl/include/azd_defs.vh | cmp -s - dv/formal/lists_include/azd_defs.vh || \
+	  { echo "formal: dv/formal/lists_include/azd_defs.vh does not follow rtl/include/azd_defs.vh"; exit 1; }
 	@mkdir -p $(BUILD)/formal; rm -f $(FORMAL_RESULTS)
 	@$(MAKE) --no-print-directory -j 2 $(FORMAL_RESULTS)
 	@status=0; for r in $(FORMAL_RESULTS); do cat $$r; grep -q " PASS " $$r || status=1; done; \
