@@ -5,7 +5,7 @@ THREADS ?= $(shell nproc)
 CFLAGS ?= -O2 -mcx16
 LIMIT ?= 300
 
-MODELS := retry_link retry_degrade retry_resets retry_tx_pipe
+MODELS := retry_link retry_degrade retry_resets retry_tx_pipe tunnel_fence
 
 .PHONY: all clean
 .SECONDARY:
@@ -33,6 +33,13 @@ $(BUILD)/retry_resets.m: retry_link.m | $(BUILD)
 
 $(BUILD)/retry_tx_pipe.m: retry_tx_pipe.m | $(BUILD)
 	cp $< $@
+
+$(BUILD)/tunnel_fence.m: tunnel_fence.m | $(BUILD)
+	cp $< $@
+
+# the generation taken from any IDLE link beat, which must fail; run by hand
+$(BUILD)/tunnel_fence_any_idle.m: tunnel_fence.m | $(BUILD)
+	sed 's/^  ANY_IDLE: false;/  ANY_IDLE: true;/' $< > $@
 
 $(BUILD)/%.c: $(BUILD)/%.m
 	rumur --threads $(THREADS) --output $@ $<
