@@ -202,6 +202,7 @@ module azd_replay_env #(
       .lm_link_up(link_up_q),
       .lm_retry_freeze(freeze_q),
       .lm_peer_reset(1'b0),
+      .rq_gen(3'd1),
       .reg_unack_limit(unack_limit_q),
       .reg_ack_timeout(ack_timeout_q),
       .rt_retrain_req(rt_retrain_req),

@@ -39,6 +39,7 @@ prep -top azd_replay_fv
 [files]
 include/azd_defs.vh include/azd_defs.vh
 rtl/include/azd_link.vh ../../rtl/include/azd_link.vh
+rtl/include/azd_axi_pkt.vh ../../rtl/include/azd_axi_pkt.vh
 rtl/common/azd_ram_1rw.v ../../rtl/common/azd_ram_1rw.v
 rtl/retry/azd_retry_tx.v ../../rtl/retry/azd_retry_tx.v
 rtl/retry/azd_retry_rx.v ../../rtl/retry/azd_retry_rx.v

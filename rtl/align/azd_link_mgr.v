@@ -476,12 +476,14 @@ module azd_link_mgr (
     end
   end
 
-  // reported state and diagnostic fields
+  // reported state and diagnostic fields; FAIL reports DOWN like a reset, because the far side
+  // ends its tunnel transactions on either
   reg [STATE_W-1:0] lm_report;
   always @* begin
     case (lm_state)
       ST_EXCHANGE: lm_report = lm_epoch_ok ? AZD_LSTATE_ALIGNED : AZD_LSTATE_DOWN;
       ST_UP, ST_DEGRADE, ST_ALOSS: lm_report = AZD_LSTATE_UP;
+      ST_FAIL: lm_report = AZD_LSTATE_DOWN;
       default: lm_report = lm_epoch_ok ? AZD_LSTATE_RETRAIN : AZD_LSTATE_DOWN;
     endcase
   end

@@ -40,11 +40,15 @@ module azd_retry_rx (
     rr_req_id,
     rr_retrain,
     rr_attempts,
+    rr_far_gen,
     rr_ev_seq_gap
 );
 
   `include "azd_defs.vh"
   `include "azd_link.vh"
+  /* verilator lint_off UNUSEDPARAM */
+  `include "azd_axi_pkt.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TMO_W = 16;
   localparam integer ATT_W = 4;
@@ -95,6 +99,7 @@ module azd_retry_rx (
   output reg [AZD_SEQ_W-1:0] rr_req_id;
   output reg rr_retrain;
   output reg [ATT_W-1:0] rr_attempts;
+  output reg [AZD_HDR_GEN_W-1:0] rr_far_gen;
   output reg rr_ev_seq_gap;
 
   reg [1:0] rr_state;
@@ -121,8 +126,14 @@ module azd_retry_rx (
   // a replay start answers one of the requests sent since the last halt
   wire [AZD_SEQ_W-1:0] rr_id_ofs = pc_link_id - rr_id_lo;
   wire [AZD_SEQ_W-1:0] rr_id_span = rr_id - rr_id_lo;
-  wire rr_start_ours = rr_start && rr_id_any && (rr_id_ofs <= rr_id_span);
   wire rr_numbered = rr_beat && !pc_link;
+
+  // far requester generation, from the IDLE link beat that directly precedes a replay start;
+  // a start without one is not taken, so no beat is forwarded under an old generation
+  reg rr_gen_v;
+  reg [AZD_HDR_GEN_W-1:0] rr_gen;
+  wire rr_idle_link = rr_beat && pc_link && (pc_link_type == AZD_LTYPE_IDLE);
+  wire rr_start_ours = rr_start && rr_gen_v && rr_id_any && (rr_id_ofs <= rr_id_span);
   wire rr_damaged = rr_numbered && (|pc_bad);
   // the crc24 of burst and idle words checks the beat's number as well as its sequence field
   wire rr_fold_off = pc_fold_valid && (pc_fold_split || (pc_fold != rr_exp));
@@ -259,8 +270,18 @@ module azd_retry_rx (
       rr_req_id <= {AZD_SEQ_W{1'b0}};
       rr_retrain <= 1'b0;
       rr_ev_seq_gap <= 1'b0;
+      rr_gen_v <= 1'b0;
+      rr_gen <= {AZD_HDR_GEN_W{1'b0}};
+      rr_far_gen <= {AZD_HDR_GEN_W{1'b0}};
     end else begin
       rr_state <= rr_state_nx;
+
+      // generation pair
+      if (rr_halt || rr_numbered) rr_gen_v <= 1'b0;
+      else if (rr_idle_link) rr_gen_v <= 1'b1;
+      if (rr_idle_link) rr_gen <= pc_link_id[AZD_HDR_GEN_W-1:0];
+      if (rr_start_ours && ((rr_state == ST_WAIT) || (rr_state == ST_DISCARD))) rr_far_gen <= rr_gen;
+
       rr_exp   <= rr_exp_nx;
       if (!rr_halt && rr_any_start) rr_count <= pc_link_seq;
       else if (rr_numbered) rr_count <= rr_count + 1'b1;

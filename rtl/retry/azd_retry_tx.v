@@ -25,6 +25,7 @@ module azd_retry_tx (
     lm_link_up,
     lm_retry_freeze,
     lm_peer_reset,
+    rq_gen,
     reg_unack_limit,
     reg_ack_timeout,
     rt_retrain_req,
@@ -35,6 +36,9 @@ module azd_retry_tx (
 
   `include "azd_defs.vh"
   `include "azd_link.vh"
+  /* verilator lint_off UNUSEDPARAM */
+  `include "azd_axi_pkt.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer TMO_W = 16;
   localparam integer ATT_W = 4;
@@ -75,6 +79,7 @@ module azd_retry_tx (
   input wire lm_link_up;
   input wire lm_retry_freeze;
   input wire lm_peer_reset;
+  input wire [AZD_HDR_GEN_W-1:0] rq_gen;
   input wire [AZD_SEQ_W-1:0] reg_unack_limit;
   input wire [TMO_W-1:0] reg_ack_timeout;
   output reg rt_retrain_req;
@@ -93,6 +98,7 @@ module azd_retry_tx (
   reg [AZD_SEQ_W-1:0] rt_start_seq;
   reg [AZD_SEQ_W-1:0] rt_start_id;
   reg rt_start_sync;
+  reg rt_gen_sent;
   reg rt_replay;
   reg [AZD_SEQ_W-1:0] rt_rp;
   reg [AZD_SEQ_W-1:0] rt_rd_ptr;
@@ -200,6 +206,7 @@ module azd_retry_tx (
   reg [1:0] rt_fifo_cnt_nx;
   reg rt_link_pend_nx;
   reg rt_synced_nx;
+  reg rt_gen_sent_nx;
   reg [2:0] rt_plan_nx;
   wire [AZD_SEQ_W-1:0] rt_limit = (reg_unack_limit < UNACK_MIN) ? UNACK_MIN : reg_unack_limit;
 
@@ -244,9 +251,14 @@ module azd_retry_tx (
 
     rt_fifo_cnt_nx = rt_flush ? 2'd0 : rt_fifo_cnt - {1'b0, rt_send_replay} + {1'b0, rt_push};
 
+    // a REPLAY_START goes out only behind an IDLE link beat with the requester generation and
+    // no numbered beat between them, because the far receiver takes the generation from that pair
+    rt_gen_sent_nx = lm_link_up && !lm_peer_reset && !rt_send_new && !rt_send_replay &&
+        (rt_gen_sent || (rt_slot && (rt_plan == PLAN_IDLE)));
+
     if (!lm_link_up) rt_plan_nx = PLAN_IDLE;
     else if (rt_link_pend_nx) rt_plan_nx = PLAN_LINK;
-    else if (rt_start_pend_nx) rt_plan_nx = PLAN_START;
+    else if (rt_start_pend_nx) rt_plan_nx = rt_gen_sent_nx ? PLAN_START : PLAN_IDLE;
     else if (rt_replay_nx) rt_plan_nx = (rt_fifo_cnt_nx != 2'd0) ? PLAN_REPLAY : PLAN_IDLE;
     else if (rt_synced_nx && (rt_ns_next - rt_ack_new < rt_limit)) rt_plan_nx = PLAN_NEW;
     else rt_plan_nx = PLAN_IDLE;
@@ -281,6 +293,7 @@ module azd_retry_tx (
       rt_start_seq <= {AZD_SEQ_W{1'b0}};
       rt_start_id <= {AZD_SEQ_W{1'b0}};
       rt_start_sync <= 1'b0;
+      rt_gen_sent <= 1'b0;
       rt_replay <= 1'b0;
       rt_rp <= {AZD_SEQ_W{1'b0}};
       rt_rd_ptr <= {AZD_SEQ_W{1'b0}};
@@ -315,6 +328,7 @@ module azd_retry_tx (
       rt_start_seq <= rt_start_seq_nx;
       rt_start_id <= rt_start_id_nx;
       if (rt_restart) rt_start_sync <= rt_req_v_s1 && rt_req_sync_s1;
+      rt_gen_sent <= rt_gen_sent_nx;
       rt_replay <= rt_replay_nx;
       rt_rp <= rt_rp_nx;
       rt_rd_ptr <= rt_rd_ptr_nx;
@@ -383,7 +397,7 @@ module azd_retry_tx (
     end else begin
       rt_link_type = AZD_LTYPE_IDLE;
       rt_link_word_seq = rt_ns;
-      rt_link_word_id = {AZD_SEQ_W{1'b0}};
+      rt_link_word_id = {{(AZD_SEQ_W - AZD_HDR_GEN_W) {1'b0}}, rq_gen};
     end
   end
 

@@ -436,6 +436,8 @@ module azd_core (
   wire rt_ev_replay;
   wire rt_ev_ack_timeout;
   wire rr_ev_seq_gap;
+  wire [AZD_HDR_GEN_W-1:0] rq_gen;
+  wire [AZD_HDR_GEN_W-1:0] rr_far_gen;
   wire [AZD_BEAT_W-1:0] st_beat_data;
   wire [AZD_BEAT_WORDS-1:0] st_beat_ctrl;
 
@@ -944,6 +946,7 @@ module azd_core (
           .lm_link_up(lm_link_up),
           .lm_retry_freeze(lm_retry_freeze),
           .lm_peer_reset(lm_peer_reset),
+          .rq_gen(rq_gen),
           .reg_unack_limit(reg_unack_limit),
           .reg_ack_timeout(reg_ack_timeout),
           .rt_retrain_req(rt_retrain_req),
@@ -994,6 +997,7 @@ module azd_core (
           .rr_req_id(rr_req_id),
           .rr_retrain(rr_retrain),
           .rr_attempts(rr_attempts),
+          .rr_far_gen(rr_far_gen),
           .rr_ev_seq_gap(rr_ev_seq_gap)
       );
     end else begin : g_no_retry
@@ -1008,6 +1012,7 @@ module azd_core (
       assign rt_ev_replay = 1'b0;
       assign rt_ev_ack_timeout = 1'b0;
       assign rr_ev_seq_gap = 1'b0;
+      assign rr_far_gen = {AZD_HDR_GEN_W{1'b0}};
       assign rr_valid = pc_valid;
       assign rr_data = pc_data;
       assign rr_ctrl = pc_ctrl;
@@ -1023,7 +1028,7 @@ module azd_core (
       wire unused_fold = ^{pc_fold_valid, pc_fold, pc_fold_split};
       wire unused_retry = ^{reg_unack_limit, reg_retry_timeout, reg_ack_timeout, lm_retry_freeze,
           pc_link, pc_link_type, pc_link_seq, pc_link_id, pc_seq_valid, pc_seq, pc_ack_valid,
-          pc_ack, cm_commit_seq, cm_commit_pos, cm_rollback};
+          pc_ack, cm_commit_seq, cm_commit_pos, cm_rollback, rq_gen};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -1192,7 +1197,7 @@ module azd_core (
       wire [AZD_BEAT_W-1:0] rsp_rd_data;
       wire [NW_W-1:0] rsp_rd_pop;
       wire rsp_flush;
-      wire [AZD_HDR_EPOCH_W-1:0] rsp_epoch;
+      wire [AZD_HDR_TAG_W-1:0] rsp_tag;
       // the response buffer is reserved by the requester, so its room and fill are not used
       /* verilator lint_off UNUSEDSIGNAL */
       wire rsp_room;
@@ -1220,6 +1225,7 @@ module azd_core (
           .lm_peer_reset(lm_peer_reset),
           .lm_epoch(lm_epoch),
           .lm_peer_epoch(lm_peer_epoch),
+          .rr_far_gen(rr_far_gen),
           .m_axi_awvalid(m_axi_awvalid),
           .m_axi_awready(m_axi_awready),
           .m_axi_awid(m_axi_awid),
@@ -1335,6 +1341,7 @@ module azd_core (
           .s_axi_rlast(s_axi_rlast),
           .lm_link_up(lm_link_up),
           .lm_link_fail(lm_link_fail),
+          .lm_peer_state(lm_peer_state),
           .lm_peer_reset(lm_peer_reset),
           .lm_epoch(lm_epoch),
           .lm_peer_epoch(lm_peer_epoch),
@@ -1351,7 +1358,8 @@ module azd_core (
           .pb_rd_data(rsp_rd_data),
           .pb_rd_pop(rsp_rd_pop),
           .pb_flush(rsp_flush),
-          .pb_epoch(rsp_epoch)
+          .pb_tag(rsp_tag),
+          .rq_gen(rq_gen)
       );
 
       azd_proto_rxbuf #(
@@ -1380,7 +1388,7 @@ module azd_core (
           .pb_rd_eop(rsp_rd_eop),
           .pb_rd_pop(rsp_rd_pop),
           .pb_flush(rsp_flush),
-          .pb_epoch(rsp_epoch)
+          .pb_tag(rsp_tag)
       );
 
       azd_proto_txq u_rsp_txq (
@@ -1455,6 +1463,7 @@ module azd_core (
       assign axc_rec_end = 1'b0;
       assign axc_rec_sop = 1'b0;
       assign axc_rd_data = {AZD_BEAT_W{1'b0}};
+      assign rq_gen = {AZD_HDR_GEN_W{1'b0}};
 
       // the tunnel and doorbell ports have no user in the C2C build
       /* verilator lint_off UNUSEDSIGNAL */
@@ -1467,7 +1476,7 @@ module azd_core (
           s_axi_rready, s_axi_wdata, s_axi_wlast, s_axi_wstrb, s_axi_wvalid, sch_axc_rd_valid,
           sch_axc_rd_words, sch_axc_take_bytes, sch_axc_take_last, sch_axc_take_valid,
           sch_axq_rd_valid, sch_axq_rd_words, sch_axq_take_bytes, sch_axq_take_last,
-          sch_axq_take_valid};
+          sch_axq_take_valid, rr_far_gen};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate

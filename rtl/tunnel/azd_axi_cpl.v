@@ -18,6 +18,7 @@ module azd_axi_cpl (
     lm_peer_reset,
     lm_epoch,
     lm_peer_epoch,
+    rr_far_gen,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -146,6 +147,7 @@ module azd_axi_cpl (
   input wire lm_peer_reset;
   input wire [AZD_HDR_EPOCH_W-1:0] lm_epoch;
   input wire [AZD_HDR_EPOCH_W-1:0] lm_peer_epoch;
+  input wire [AZD_HDR_GEN_W-1:0] rr_far_gen;
   output reg m_axi_awvalid;
   input wire m_axi_awready;
   output reg [ID_W-1:0] m_axi_awid;
@@ -226,7 +228,7 @@ module azd_axi_cpl (
       .pb_rd_eop(cp_head_eop),
       .pb_rd_pop(cp_pop),
       .pb_flush(lm_peer_reset),
-      .pb_epoch({AZD_HDR_EPOCH_W{1'b0}})
+      .pb_tag({AZD_HDR_TAG_W{1'b0}})
   );
 
   // parser: a header and address, or one write data beat, per cycle
@@ -245,10 +247,11 @@ module azd_axi_cpl (
       !lm_peer_reset;
   wire cp_hdr_write = cp_hdr[HDR_WRITE];
 
-  // a request meant for an earlier epoch of this side, or sent in an earlier epoch of the far
-  // side, is read and dropped with its data beats
+  // a request meant for an earlier epoch of this side, sent in an earlier epoch of the far side,
+  // or packed before the far requester's last failure, is read and dropped with its data beats
   wire cp_hdr_stale = (cp_hdr[AZD_HDR_EPOCH_LO+:AZD_HDR_EPOCH_W] != lm_epoch) ||
-      (cp_hdr[AZD_HDR_TAG_LO+AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] != lm_peer_epoch);
+      (cp_hdr[AZD_HDR_TAG_LO+AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] != lm_peer_epoch) ||
+      (cp_hdr[AZD_HDR_TAG_LO+:AZD_HDR_GEN_W] != rr_far_gen);
   wire cp_push_hdr = cp_take_hdr && !cp_hdr_stale;
   wire cp_push_beat = cp_take_beat && !cp_drop;
   wire cp_beat_last = (cp_beats_left == 1);

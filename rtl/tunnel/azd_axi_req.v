@@ -40,6 +40,7 @@ module azd_axi_req (
     s_axi_rlast,
     lm_link_up,
     lm_link_fail,
+    lm_peer_state,
     lm_peer_reset,
     lm_epoch,
     lm_peer_epoch,
@@ -56,7 +57,8 @@ module azd_axi_req (
     pb_rd_data,
     pb_rd_pop,
     pb_flush,
-    pb_epoch
+    pb_tag,
+    rq_gen
 );
 
   // response buffer rows of 16 words
@@ -143,6 +145,7 @@ module azd_axi_req (
   output wire s_axi_rlast;
   input wire lm_link_up;
   input wire lm_link_fail;
+  input wire [1:0] lm_peer_state;
   input wire lm_peer_reset;
   input wire [AZD_EPOCH_W-1:0] lm_epoch;
   input wire [AZD_EPOCH_W-1:0] lm_peer_epoch;
@@ -159,7 +162,8 @@ module azd_axi_req (
   input wire [AZD_BEAT_W-1:0] pb_rd_data;
   output wire [NW_W-1:0] pb_rd_pop;
   output wire pb_flush;
-  output wire [AZD_HDR_EPOCH_W-1:0] pb_epoch;
+  output wire [AZD_HDR_TAG_W-1:0] pb_tag;
+  output wire [AZD_HDR_GEN_W-1:0] rq_gen;
 
   // reset gate, no address is taken while in reset
   reg rq_run_q;
@@ -168,13 +172,16 @@ module azd_axi_req (
     else rq_run_q <= 1'b1;
   end
 
-  // failures: a peer reset, or the link entering FAIL
+  // failures: a peer reset, the link entering FAIL, or the far side reporting DOWN once the link
+  // has been up, which it does in FAIL and after its own reset
   reg rq_fail_q;
   reg [AZD_HDR_GEN_W-1:0] rq_gen_q;
   reg rq_tag_ok_q;
   reg [AZD_HDR_EPOCH_W-1:0] rq_far_epoch_q;
+  wire rq_far_fail = rq_tag_ok_q && (lm_peer_state == AZD_LSTATE_DOWN);
+  wire rq_fail = lm_link_fail || rq_far_fail;
   wire rq_ev_peer = lm_peer_reset;
-  wire rq_ev_fail = rq_ev_peer || (lm_link_fail && !rq_fail_q);
+  wire rq_ev_fail = rq_ev_peer || (rq_fail && !rq_fail_q);
   wire [AZD_HDR_TAG_W-1:0] rq_tag = {lm_epoch, rq_gen_q};
 
   // the generation counts failures and skips 0, so that no request carries tag 0
@@ -190,7 +197,7 @@ module azd_axi_req (
       rq_tag_ok_q <= 1'b0;
       rq_far_epoch_q <= {AZD_HDR_EPOCH_W{1'b0}};
     end else begin
-      rq_fail_q <= lm_link_fail;
+      rq_fail_q <= rq_fail;
       if (rq_ev_fail) rq_gen_q <= rq_gen_next;
       if (lm_link_up) rq_tag_ok_q <= 1'b1;
       if ((lm_link_up && !rq_tag_ok_q) || rq_ev_peer) rq_far_epoch_q <= lm_peer_epoch;
@@ -213,16 +220,18 @@ module azd_axi_req (
   wire rq_ar_slot = rq_room2_q || (rq_room1_q && !rq_turn_q);
 
   // while the link has failed, requests need no room, as they are answered here
-  assign s_axi_awready = rq_run_q && rq_awq_room && rq_aw_slot && (lm_link_fail || rq_aw_resv_ok_q);
-  assign s_axi_arready = rq_run_q && rq_arq_room && rq_ar_slot && (lm_link_fail || rq_ar_resv_ok);
+  assign s_axi_awready = rq_run_q && rq_awq_room && rq_aw_slot && (rq_fail || rq_aw_resv_ok_q);
+  assign s_axi_arready = rq_run_q && rq_arq_room && rq_ar_slot && (rq_fail || rq_ar_resv_ok);
 
   wire rq_aw_hs = s_axi_awvalid && s_axi_awready;
   wire rq_ar_hs = s_axi_arvalid && s_axi_arready;
-  wire rq_local = lm_link_fail;
+  wire rq_local = rq_fail;
   wire rq_drop = rq_local || rq_ev_fail;
-  wire rq_resv = !rq_local && !rq_ev_peer;
+  wire rq_resv = !rq_local && !rq_ev_fail;
 
-  // reservation in the response buffer: one word per write, 1 + 9n per read of n beats
+  // reservation in the response buffer: one word per write, 1 + 9n per read of n beats; every
+  // failure releases it whole, because the response buffer then drops the responses of the
+  // old generation where they enter
   reg [RESV_W-1:0] rq_resv_q;
   reg [OUT_W-1:0] rq_out_q;
   reg [SEQ_W-1:0] rq_aw_cnt_q;
@@ -234,7 +243,7 @@ module azd_axi_req (
 
   wire [RESV_W-1:0] rq_resv_add = ((rq_aw_hs && rq_resv) ? {{(RESV_W - 1) {1'b0}}, 1'b1} : {RESV_W{1'b0}}) +
       ((rq_ar_hs && rq_resv) ? rq_ar_words + READ_FIX : {RESV_W{1'b0}});
-  wire [RESV_W-1:0] rq_resv_d = (rq_ev_peer ? {RESV_W{1'b0}} :
+  wire [RESV_W-1:0] rq_resv_d = (rq_ev_fail ? {RESV_W{1'b0}} :
       rq_resv_q - {{(RESV_W - NW_W) {1'b0}}, rs_release} - {1'b0, pk_release}) + rq_resv_add;
   wire [RESV_W-1:0] rq_free_d = RSP_CAP - rq_resv_d;
   wire [OUT_W-1:0] rq_out_d = rq_out_q + {{(OUT_W - 1) {1'b0}}, rq_aw_hs} +
@@ -310,7 +319,7 @@ module azd_axi_req (
       .clk         (clk),
       .rst_n       (rst_n),
       .ev_fail     (rq_ev_fail),
-      .ev_peer     (rq_ev_peer),
+      .ev_peer     (rq_ev_fail),
       .aq_push     (rq_aw_hs),
       .aq_push_hdr (rq_aw_hdr),
       .aq_push_addr(s_axi_awaddr),
@@ -329,7 +338,7 @@ module azd_axi_req (
       .clk         (clk),
       .rst_n       (rst_n),
       .ev_fail     (rq_ev_fail),
-      .ev_peer     (rq_ev_peer),
+      .ev_peer     (rq_ev_fail),
       .aq_push     (rq_ar_hs),
       .aq_push_hdr (rq_ar_hdr),
       .aq_push_addr(s_axi_araddr),
@@ -375,7 +384,7 @@ module azd_axi_req (
       .pk_epoch    (rq_far_epoch_q),
       .pk_tag      (rq_tag),
       .ev_fail     (rq_ev_fail),
-      .ev_peer     (rq_ev_peer),
+      .ev_peer     (rq_ev_fail),
       .pq_wr_valid (pq_wr_valid),
       .pq_wr_ready (pq_wr_ready),
       .pq_wr_data  (pq_wr_data),
@@ -415,8 +424,8 @@ module azd_axi_req (
       .acc_ar_id   (s_axi_arid),
       .acc_ar_len  (s_axi_arlen),
       .ev_fail     (rq_ev_fail),
-      .ev_peer     (rq_ev_peer),
-      .lm_link_fail(lm_link_fail),
+      .ev_peer     (rq_ev_fail),
+      .lm_link_fail(rq_fail),
       .pk_wr_done  (pk_wr_done),
       .rs_tag      (rq_tag),
       .pb_rd_avail (pb_rd_avail),
@@ -438,7 +447,8 @@ module azd_axi_req (
       .s_axi_rlast (s_axi_rlast)
   );
 
-  assign pb_flush = rq_ev_peer;
-  assign pb_epoch = lm_epoch;
+  assign pb_flush = rq_ev_fail;
+  assign pb_tag = rq_tag;
+  assign rq_gen = rq_gen_q;
 
 endmodule

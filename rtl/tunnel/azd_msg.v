@@ -113,7 +113,7 @@ module azd_msg (
       .pb_rd_eop(mr_head_eop),
       .pb_rd_pop({{N_W - 1{1'b0}}, mr_pop}),
       .pb_flush(lm_peer_reset),
-      .pb_epoch({AZD_HDR_EPOCH_W{1'b0}})
+      .pb_tag({AZD_HDR_TAG_W{1'b0}})
   );
 
   // receive register

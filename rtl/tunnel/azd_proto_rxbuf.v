@@ -20,7 +20,7 @@ module azd_proto_rxbuf (
     pb_rd_eop,
     pb_rd_pop,
     pb_flush,
-    pb_epoch
+    pb_tag
 );
 
   `include "azd_defs.vh"
@@ -28,8 +28,8 @@ module azd_proto_rxbuf (
 
   parameter integer CHANNEL = AZD_CH_AXI_REQ;
   parameter integer ROWS = 512;
-  // 1: a packet whose header tag is not 0 and names an epoch other than pb_epoch is dropped
-  // before it takes room
+  // 1: a packet whose header tag is not 0 and differs from pb_tag (epoch and generation of the
+  // requester) is dropped before it takes room
   parameter integer TAG_CHECK = 0;
 
   localparam integer WORDS = AZD_BEAT_WORDS;
@@ -67,7 +67,7 @@ module azd_proto_rxbuf (
   output reg [WORDS-1:0] pb_rd_eop;
   input wire [N_W-1:0] pb_rd_pop;
   input wire pb_flush;
-  input wire [AZD_HDR_EPOCH_W-1:0] pb_epoch;
+  input wire [AZD_HDR_TAG_W-1:0] pb_tag;
 
   // write pointer, fetch pointer, head position
   reg [ROW_W-1:0] pb_wr_row;
@@ -105,8 +105,7 @@ module azd_proto_rxbuf (
       // stale packets never open, so their later bursts are dropped as orphans too
       wr_hdr_tag = cw_data[cw_seg_lo[k*AZD_POS_W+:AZD_POS_W]*AZD_WORD_W+AZD_HDR_TAG_LO+:AZD_HDR_TAG_W];
       wr_stale = (TAG_CHECK != 0) && (cw_seg_n[k*N_W+:N_W] != {N_W{1'b0}}) &&
-          (wr_hdr_tag != {AZD_HDR_TAG_W{1'b0}}) &&
-          (wr_hdr_tag[AZD_HDR_GEN_W+:AZD_HDR_EPOCH_W] != pb_epoch);
+          (wr_hdr_tag != {AZD_HDR_TAG_W{1'b0}}) && (wr_hdr_tag != pb_tag);
 
       wr_take[k] = wr_match && ((cw_seg_first[k] && cw_seg_sop[k] && !wr_stale) || wr_open);
       if (wr_take[k]) wr_open = !cw_seg_eop[k];

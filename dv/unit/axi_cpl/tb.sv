@@ -21,6 +21,8 @@ module tb;
   logic peer_reset;
   logic [2:0] own_epoch;
   logic [2:0] peer_epoch;
+  // far requester generation, as the retry receiver passes it on
+  logic [2:0] far_gen;
 
   // m_axi
   logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
@@ -59,6 +61,7 @@ module tb;
       .lm_peer_reset(peer_reset),
       .lm_epoch(own_epoch),
       .lm_peer_epoch(peer_epoch),
+      .rr_far_gen(far_gen),
       .m_axi_awvalid(awvalid),
       .m_axi_awready(awready),
       .m_axi_awid(awid),
@@ -205,15 +208,21 @@ module tb;
     sent.push_back(r);
   endfunction
 
-  // a request the completer must refuse: meant for an earlier epoch of its own side, or sent
-  // in an earlier epoch of the requester side; its lines lie where no live request goes
+  // a request the completer must refuse: meant for an earlier epoch of its own side, sent in an
+  // earlier epoch of the requester side, or packed before the requester's last failure; its
+  // lines lie where no live request goes
   int stale_count;
   function automatic void add_stale(int kind);
     bit write;
     int gen;
     write = $urandom_range(1);
-    gen = 1 + $urandom_range(6);
-    if (kind == 0)
+    gen = far_gen;
+    if (kind == 2) begin
+      do gen = 1 + $urandom_range(6); while (gen == far_gen);
+      add_request(write, $urandom_range(7), $urandom_range(20),
+                  StaleBase + 64'h1000 * $urandom_range(15) + 64 * $urandom_range(7),
+                  {peer_epoch, 3'(gen)}, 0);
+    end else if (kind == 0)
       add_request(write, $urandom_range(7), $urandom_range(20),
                   StaleBase + 64'h1000 * $urandom_range(15) + 64 * $urandom_range(7),
                   {peer_epoch, 3'(gen)}, 0, 3'(own_epoch - 3'd1 - 3'($urandom_range(6))));
@@ -600,6 +609,7 @@ module tb;
     stale_count = 0;
     own_epoch = (mode == 4) ? 3'd6 : 3'd0;
     peer_epoch = (mode == 3) ? 3'd1 : 3'd3;
+    far_gen = 3'(1 + $urandom_range(6));
     // the reads of mode 2 see the lines the writes leave, so the writes come first
     count = (mode == 0) ? 300 : (mode == 3) ? 150 : (mode == 4) ? 200 : 64;
     in_packet = 0;
@@ -614,8 +624,8 @@ module tb;
       // in mode 3 the requests before the new epoch carry tags below 32 and are not tracked
       add_request(write, $urandom_range(7), len,
                   (write ? 64'h0 : 64'h10_0000) + 64'h1000 * $urandom_range(15
-                  ) + 64 * $urandom_range(7), {peer_epoch, 3'(1 + $urandom_range(6))}, mode != 3);
-      if (mode == 4 && $urandom_range(2) == 0) add_stale($urandom_range(1));
+                  ) + 64 * $urandom_range(7), {peer_epoch, far_gen}, mode != 3);
+      if (mode == 4 && $urandom_range(2) == 0) add_stale($urandom_range(2));
     end
     repeat (5) @(posedge clk);
     rst_n <= 1;
@@ -643,7 +653,7 @@ module tb;
           write = $urandom_range(1);
           add_request(write, $urandom_range(7), $urandom_range(20),
                       (write ? 64'h20_0000 : 64'h10_0000) + 64'h1000 * $urandom_range(15
-                      ) + 64 * $urandom_range(7), {3'd5, 3'(1 + $urandom_range(6))});
+                      ) + 64 * $urandom_range(7), {3'd5, far_gen});
         end
         @(posedge clk);
         peer_reset <= 0;

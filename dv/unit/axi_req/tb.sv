@@ -14,7 +14,7 @@ module tb;
   int seed;
   int n_txn;
   bit rate_test;
-  int fail_mode;  // 0 none, 1 peer reset, 2 link failure, 3 own reset
+  int fail_mode;  // 0 none, 1 peer reset, 2 link failure, 3 own reset, 4 far side in FAIL
 
   // ports
   logic awvalid = 0, awready;
@@ -65,7 +65,11 @@ module tb;
   logic [1023:0] pb_data = 0;
   logic [4:0] pb_pop;
   logic pb_flush;
-  logic [2:0] pb_epoch;
+  logic [5:0] pb_tag;
+  logic [2:0] rq_gen;
+  // far link state as reported in its diagnostic words: UP, or DOWN while it is in FAIL
+  logic [1:0] peer_state = 2'd2;
+  wire far_down = peer_state == 2'd0;
 
   azd_axi_req dut (
       .clk(clk),
@@ -109,6 +113,7 @@ module tb;
       .s_axi_rlast(rlast),
       .lm_link_up(link_up),
       .lm_link_fail(link_fail),
+      .lm_peer_state(peer_state),
       .lm_peer_reset(peer_reset),
       .lm_epoch(own_epoch),
       .lm_peer_epoch(far_epoch),
@@ -125,7 +130,8 @@ module tb;
       .pb_rd_data(pb_data),
       .pb_rd_pop(pb_pop),
       .pb_flush(pb_flush),
-      .pb_epoch(pb_epoch)
+      .pb_tag(pb_tag),
+      .rq_gen(rq_gen)
   );
 
   task automatic fail(string msg);
@@ -242,7 +248,7 @@ module tb;
       if (awvalid && awready) begin
         txn_t t;
         t = txns[aw_cur];
-        if (link_fail) begin
+        if (link_fail || far_down) begin
           txns[aw_cur].failed = 1;
           txns[aw_cur].local_only = 1;
         end
@@ -288,7 +294,7 @@ module tb;
 
       // address read
       if (arvalid && arready) begin
-        if (link_fail) begin
+        if (link_fail || far_down) begin
           txns[ar_cur].failed = 1;
           txns[ar_cur].local_only = 1;
         end
@@ -444,6 +450,9 @@ module tb;
   int far_latency = 30;
   int far_exec = 0;
   int far_refused = 0;
+  // requester generation as the far completer learns it in the exchange at each link-up
+  logic [2:0] far_gen = 0;
+  logic link_up_q = 0;
 
   function automatic void far_respond(int n, bit [63:0] hdr);
     pend_t p;
@@ -464,7 +473,7 @@ module tb;
     write = hdr[63];
     n = int'(addr[47:32]);
     if (!txns.exists(n)) fail($sformatf("request for unknown txn %0d", n));
-    if (hdr[30:28] != far_epoch || hdr[27:25] != far_seen_own) begin
+    if (hdr[30:28] != far_epoch || hdr[27:25] != far_seen_own || hdr[24:22] != far_gen) begin
       far_refused++;
       for (int i = 2; i < words; i++) void'(link_words.pop_front());
       return;
@@ -495,6 +504,9 @@ module tb;
   endtask
 
   always @(posedge clk) begin
+    link_up_q <= link_up;
+    if (link_up && !link_up_q) far_gen = rq_gen;
+
     // requests arrive while the link is up
     while (link_up && pkt_len.size() != 0 && link_words.size() >= pkt_len[0]) begin
       far_packet(pkt_len.pop_front());
@@ -546,8 +558,11 @@ module tb;
   end
 
   // --- response buffer model --------------------------------------------------------------
+  // a packet whose header tag is not 0 and is not the requester's present tag is dropped at entry
   bit [63:0] buf_words[$];
   int buf_max = 0;
+  int entry_stale = 0;
+  bit entry_drop = 0;
   always @(posedge clk) begin
     if (!rst_n) begin
       // the rest of a packet partly taken before the reset has no SOP and is not kept
@@ -561,7 +576,12 @@ module tb;
       for (int i = 0; i < pb_pop; i++) void'(buf_words.pop_front());
       if (pb_flush) buf_words.delete();
       for (int i = 0; i < 16 && rsp_words.size() != 0 && link_up; i++) begin
-        buf_words.push_back(rsp_words.pop_front());
+        if (rsp_first[0]) begin
+          entry_drop = rsp_words[0][27:22] != 0 && rsp_words[0][27:22] != pb_tag;
+          if (entry_drop) entry_stale++;
+        end
+        if (!entry_drop) buf_words.push_back(rsp_words[0]);
+        void'(rsp_words.pop_front());
         void'(rsp_first.pop_front());
       end
       if (buf_words.size() > buf_max) buf_max = buf_words.size();
@@ -617,13 +637,27 @@ module tb;
   endtask
 
   task automatic link_fail_event();
-    @(posedge clk);
+    // far responses still pending return with the old generation after the link does
+    do @(posedge clk); while (far_pend.size() < 3);
     link_up   <= 0;
     link_fail <= 1;
     mark_open_failed();
     repeat (1500) @(posedge clk);
     link_fail <= 0;
     repeat (100) @(posedge clk);
+    link_up <= 1;
+  endtask
+
+  task automatic far_fail_event();
+    do @(posedge clk); while (far_pend.size() < 3);
+    link_up <= 0;
+    repeat (300) @(posedge clk);
+    peer_state <= 2'd0;
+    mark_open_failed();
+    repeat (1500) @(posedge clk);
+    peer_state <= 2'd3;
+    repeat (200) @(posedge clk);
+    peer_state <= 2'd2;
     link_up <= 1;
   endtask
 
@@ -708,6 +742,7 @@ module tb;
         case (fail_mode)
           1: peer_reset_event();
           2: link_fail_event();
+          4: far_fail_event();
           default: own_reset_event();
         endcase
         issue_writes += 60;
@@ -716,7 +751,7 @@ module tb;
       wait_idle(400000);
     end
     repeat (300) @(posedge clk);
-    if (fail_mode == 1 && executed_after_slverr != 0)
+    if (fail_mode != 3 && executed_after_slverr != 0)
       fail($sformatf("%0d requests executed after their SLVERR", executed_after_slverr));
     if (dut.rq_resv_q != 0) fail($sformatf("reservation %0d left at the end", dut.rq_resv_q));
     if (dut.rq_out_q != 0)
@@ -726,7 +761,8 @@ module tb;
         next_txn - 1, done_count, slverr_count, far_exec, far_refused, executed_after_slverr,
         stale_seen, buf_max);
     $display("failure paths: pad writes %0d, walk B %0d, walk R beats %0d", pad_writes, walk_b, walk_r);
-    if (fail_mode >= 2 && stale_seen == 0) fail("no stale response reached the requester");
+    $display("responses dropped at entry %0d", entry_stale);
+    if (fail_mode >= 2 && stale_seen + entry_stale == 0) fail("no stale response reached the requester");
     $display("TEST PASSED");
     $finish;
   end

@@ -63,7 +63,7 @@ module tb;
       .pb_rd_eop(pb_rd_eop),
       .pb_rd_pop(pb_rd_pop),
       .pb_flush(pb_flush),
-      .pb_epoch(LiveTag[5:3])
+      .pb_tag(LiveTag)
   );
 
   // link tokens: a control word closes the open burst and may open one, a data word belongs
@@ -115,20 +115,22 @@ module tb;
       words = 1 + $urandom_range(max_packet - 1);
       left = words;
 
-      // header tag: mostly current, sometimes 0 (taken as current) or of another generation of
-      // the current epoch, which are kept, and sometimes of another epoch, which is dropped
+      // header tag: mostly current, sometimes 0 (taken as current), and sometimes of another
+      // epoch or of another generation of the current epoch, which are dropped
       tag = LiveTag;
       stale = 0;
       if (TagCheck != 0 && ch == Channel) begin
         case ($urandom_range(9))
-          0, 1, 2: begin
-            do tag = 6'($urandom_range(63)); while (tag == 0 || tag[5:3] == LiveTag[5:3]);
+          0, 1, 2, 4: begin
+            if ($urandom_range(2) == 0)
+              do tag = {LiveTag[5:3], 3'($urandom_range(7))}; while (tag == 0 || tag == LiveTag);
+            else
+              do tag = 6'($urandom_range(63)); while (tag == 0 || tag[5:3] == LiveTag[5:3]);
             stale = 1;
             stale_packets++;
             stale_words += words;
           end
           3: tag = 0;
-          4: tag = {LiveTag[5:3], 3'($urandom_range(7))};
           default: ;
         endcase
       end

@@ -35,6 +35,9 @@ module retry_end #(
   logic [7:0] unack_limit = 8'd160;
   logic [15:0] retry_timeout = 16'd400;
   logic [15:0] ack_timeout = 16'd900;
+  // own requester generation, changed by the bench only while the link is down
+  logic [2:0] gen = 3'd1;
+  logic [2:0] rr_far_gen;
 
   function automatic void fail(string why);
     $display("TEST FAILED: side %0d %s", SIDE, why);
@@ -163,6 +166,7 @@ module retry_end #(
       .lm_link_up(lm_link_up),
       .lm_retry_freeze(lm_retry_freeze),
       .lm_peer_reset(lm_peer_reset),
+      .rq_gen(gen),
       .reg_unack_limit(unack_limit),
       .reg_ack_timeout(ack_timeout),
       .rt_retrain_req(rt_retrain_req),
@@ -213,6 +217,7 @@ module retry_end #(
       .rr_req_id(rr_req_id),
       .rr_retrain(rr_retrain),
       .rr_attempts(rr_attempts),
+      .rr_far_gen(rr_far_gen),
       .rr_ev_seq_gap(rr_ev_seq_gap)
   );
 
@@ -428,6 +433,20 @@ module tb;
     $display("TEST FAILED: %s", why);
     $fatal(1);
   endfunction
+
+  // every beat forwarded to a commit stage is forwarded under the far side's present generation
+  int unsigned gen_checks = 0;
+  bit gen_check_on = 0;
+  always @(posedge clk) begin
+    if (!gen_check_on) begin
+    end else if (u_a.rr_valid) begin
+      gen_checks++;
+      if (u_a.rr_far_gen != u_b.gen)
+        fail($sformatf("side 0 forwards under generation %0d, far side has %0d", u_a.rr_far_gen, u_b.gen));
+    end
+    if (gen_check_on && u_b.rr_valid && u_b.rr_far_gen != u_a.gen)
+      fail($sformatf("side 1 forwards under generation %0d, far side has %0d", u_b.rr_far_gen, u_a.gen));
+  end
 
   logic [1:0] rst_n;
   logic [1:0] adv;
@@ -648,7 +667,10 @@ module tb;
     chan[0].delete();
     chan[1].delete();
     repeat (20) @(posedge clk);
+    u_a.gen = (u_a.gen == 3'd7) ? 3'd1 : u_a.gen + 3'd1;
+    u_b.gen = (u_b.gen == 3'd7) ? 3'd1 : u_b.gen + 3'd1;
     if (reset_b) begin
+      u_b.gen = 3'd1;
       rst_n[1] <= 1'b0;
       repeat (3) @(posedge clk);
       rst_n[1] <= 1'b1;
@@ -740,6 +762,7 @@ module tb;
     adv = 2'b00;
     repeat (5) @(posedge clk);
     rst_n <= 2'b11;
+    gen_check_on = 1;
     repeat (10) @(posedge clk);
     link_up[0] <= 1'b1;
     repeat (link_skew) @(posedge clk);
@@ -795,6 +818,7 @@ module tb;
     $display("mid-beat resumes %0d, lost resumes %0d", u_a.resumes_mid + u_b.resumes_mid,
              u_a.resumes_lost + u_b.resumes_lost);
     $display("rows slipped %0d, sequence gaps %0d / %0d", slips, u_a.seq_gaps, u_b.seq_gaps);
+    $display("beats checked against the far generation %0d", gen_checks);
 
     // each test must have met its case
     if (delivered[0] < 1000 || delivered[1] < 1000) fail("too little traffic");
@@ -808,6 +832,7 @@ module tb;
     if (test == "freeze_start" && stale_starts == 0) fail("no stale replay start");
     if (test == "discard" && discard_damaged == 0) fail("no damaged beat while discarding");
     if (test == "restart" && restarts == 0) fail("no replay restart");
+    if ((test == "retrain" || test == "peer_reset") && retrains < 3) fail("too few link events");
     if (test == "attempts" && retrain_reqs == 0) fail("no retrain request");
     if (test == "resume_loss" && (u_a.resumes_lost + u_b.resumes_lost) == 0) fail("no lost resume");
     if (freeze_reqs != 0) fail("retrain requested during a freeze");
