@@ -266,11 +266,12 @@ A transaction ends with SLVERR in these cases:
 * The far side is reset while the transaction is outstanding. Every
   outstanding transaction ends with SLVERR, whether or not the far side had
   issued it.
-* The link is down with no retrain possible (fewer than eight healthy lanes,
-  reported by the LINK_FAIL interrupt). Every outstanding transaction ends
-  with SLVERR, and every new one is answered with SLVERR without being sent
-  until the link is up again. While the link is in that state a request
-  needs no reservation.
+* The link has failed on either side (LINK_STATUS.LINK_FAIL): this side has
+  fewer than eight healthy lanes, or the far side reports STATE down in its
+  diagnostic words, which it does in FAIL and after its own reset. Every
+  outstanding transaction ends with SLVERR, and every new one is answered
+  with SLVERR without being sent until LINK_FAIL clears. While LINK_FAIL is
+  set a request needs no reservation.
 
 A write ended with SLVERR still takes all its write data beats before the
 response. A read ended with SLVERR returns ``ARLEN + 1`` beats with RRESP
@@ -282,37 +283,59 @@ leave in the order the requests were accepted, the beats of one read
 without a beat of another read between them, and live responses wait until
 all of them have left.
 
+A side that enters FAIL starts ending its transactions in the next cycle.
+The far side sees STATE down in the next diagnostic word that passes CRC32,
+at most two metaframes later (4,288 cycles at the reset metaframe of 2048
+blocks) plus the lane and capture pipeline of 100 cycles, and starts ending
+its own transactions in the cycle after that. No transaction waits for the
+link to return. The SLVERR responses then leave at one beat per cycle at
+most, so with BREADY and RREADY high every transaction that was open at the
+failure has ended within that time plus one cycle per response beat it still
+owes (a write owes its remaining write data beats and one B beat).
+
 At a failure, requests not yet placed in the channel 64 transmit queue are
 dropped, and a write being placed completes its packet with WSTRB zero.
-Every request carries the far epoch it was meant for and the requester's
-own epoch in its tag, and a completer refuses a request whose far epoch is
-not its own epoch or whose tag names a requester epoch other than the last
-one it has seen (:doc:`link_format`). A request ended with SLVERR because
-the far side was reset is therefore never executed afterwards.
+Every request carries the far epoch it was meant for, and the requester's
+own epoch and failure generation in its tag (:doc:`link_format`). Every
+failure (a peer reset or LINK_FAIL rising) advances the generation. A
+completer refuses a request whose far epoch is not its own epoch, whose tag
+names a requester epoch other than the last one it has seen, or whose
+generation is not the far requester's present one. The completer learns
+the generation in the exchange of link beats that precedes every replay
+(:doc:`retry`), before the first replayed beat and before any request packed
+after the failure.
 
-A link failure keeps the epochs, so the requester cannot know the outcome
-of a transaction that it ended with SLVERR because the link failed. The
-request is executed at most once, in one of these ways:
+A request ended with SLVERR at a failure is therefore executed at most
+once, and never after the link is up again and the exchange has completed:
 
-* not at all, when it had not yet been placed in the channel 64 transmit
-  queue when the link failed;
-* before the link is up again, when the far side had received it;
-* after the link is up again, when it was in the transmit queue or the
-  replay buffer. It then executes after its SLVERR, and before every request
-  that the requester accepted after the failure.
+* not at all, when the far side had not received it before the failure.
+  This covers every request still waiting for, or in, the channel 64
+  transmit queue and every request in the replay buffer that the far side
+  had not committed.
+* before the far completer takes the new generation, when the far side had
+  received it. That is at most one request round trip after the link is up
+  again on both sides (158 beats at 32 blocks of skew, measured by ``make test``,
+  top_fc_loop) plus one retry timeout per exchange beat lost to an error. A
+  request that the far completer had already parsed and that waits for
+  AWREADY or ARREADY of the far memory can be issued later than that, and
+  it is issued once.
 
-A write that was being placed in the queue when the link failed can execute
-with only its first beats, its remaining beats being issued with WSTRB zero, so no byte
-that was not sent is written. The response of a request executed after its
-SLVERR carries an old tag and is read and dropped by the requester, which
-keeps the reservation for it until then.
+Packet channels and doorbells are replayed across the failure without loss,
+and requests accepted after the link is up again carry the new generation
+and execute normally. A write that was being placed in the queue when the
+link failed can execute with only its first beats, its remaining beats
+being issued with WSTRB zero, so no byte that was not sent is written.
 
-Response packets of an earlier epoch of the requester side, which can still
-be in the far side's transmit path after a reset of the requester side, are
-dropped where they enter the response buffer, so they take no room in it.
-So is the remainder of a response packet whose header was not received.
-The response buffer therefore holds only words the requester reserved and
-never overflows.
+A failure empties the response buffer and releases every reservation.
+Response packets whose tag is not the requester's present tag (those of a
+request executed before the failure, or of an earlier epoch of the
+requester side) are dropped where they enter the response buffer, so they
+take no room in it and never reach ``s_axi``. So is the remainder of a
+response packet whose header was not received. The response buffer
+therefore holds only words the requester reserved and never overflows. A
+generation comes round again after seven failures, so a request or response
+that outlived seven failures in a replay buffer, with no exchange completed
+between them, would be taken as current.
 
 While the link is down for a retrain or a degrade, requests are accepted up
 to the limits above and wait, and none is lost.
@@ -385,12 +408,15 @@ packet is open.
 
 The completer tags every response with the epoch and tag of its request.
 When the far side is reset, the completer drops the requests of the old
-epoch that it has not issued. Requests already issued are finished on ``m_axi`` and their
+epoch that it has not issued. A request of an earlier generation of the far
+requester is read from the link and dropped with its data beats, without a
+response. Requests already issued are finished on ``m_axi`` and their
 responses are discarded. A write whose data had not all arrived is finished
 with the missing beats sent with WSTRB all zero, so no byte is written that
 was not sent. From then on the completer refuses every request whose EPOCH
-is not its own epoch or whose tag names a far epoch other than the one the
-far side now sends, without issuing it.
+is not its own epoch, whose tag names a far epoch other than the one the
+far side now sends, or whose generation is not the one its receiver took
+with the last accepted REPLAY_START, without issuing it.
 
 Doorbell
 --------
@@ -613,11 +639,13 @@ Status fields
 Field                      Bits   Meaning
 =========================  =====  ==============================================
 LINK_STATUS.STATE          1:0    own link state: 0 down, 1 aligned, 2 up,
-                                  3 retrain
+                                  3 retrain (FAIL reads 0)
 LINK_STATUS.PEER_STATE     3:2    link state in the far side's diagnostic words
 LINK_STATUS.TX_MAP8        4      the transmitter uses the 8-lane map
 LINK_STATUS.RX_MAP8        5      the receiver uses the 8-lane map
-LINK_STATUS.LINK_FAIL      6      the link is down and cannot retrain
+LINK_STATUS.LINK_FAIL      6      the link is down and cannot retrain: own
+                                  FAIL, or in D2D the far side reports
+                                  STATE down after its epoch was seen
 LINK_STATUS.EPOCH          10:8   own reset epoch
 LINK_STATUS.PEER_EPOCH     14:12  last epoch seen from the far side
 LINK_STATUS.ATTEMPTS       19:16  consecutive retry attempts without progress
@@ -696,7 +724,9 @@ Bit  Source        Set when
 3    RETRAIN       a retrain starts
 4    PEER_RESET    a new far-side epoch is seen
 5    LINK_FAIL     the link stays down because fewer than eight lanes are
-                   healthy, or in C2C because a lane failed
+                   healthy, or in C2C because a lane failed, or in D2D
+                   the far side reports STATE down after its epoch was
+                   seen (LINK_STATUS.LINK_FAIL rising)
 6    COUNTER       any of counters 0 to 18 counts
 ===  ============  =============================================================
 

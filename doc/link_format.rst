@@ -281,7 +281,8 @@ SEQ_SYNC       0100  next expected   exchange of numbers after bring-up
 
 Link types are used in D2D only. The numbering of beats, the link beats and
 the sequence and request-id fields of link words are defined in
-:doc:`retry`. In a numbered beat, idle control words carry the beat's
+:doc:`retry`. In an IDLE link word the request-id field carries the
+sender's tunnel requester generation in bits 26:24, with bits 31:27 zero. In a numbered beat, idle control words carry the beat's
 sequence number, and every burst and idle word folds it into its CRC24. The
 acknowledge field of burst and idle words is the
 sender's receive-side next expected beat number.
@@ -517,16 +518,19 @@ being taken for those of another. In a request, EPOCH is the completer
 side's reset epoch as the requester last saw it, and TAG is the requester's
 own epoch in bits 27:25 followed by its failure generation in bits 24:22.
 The generation runs from 1 to 7 and advances on every peer reset and every
-entry to FAIL, so TAG is never 0. The completer discards a request without
-issuing it when its EPOCH differs from the completer's own epoch or its TAG
-bits 27:25 differ from the last epoch the completer has seen from the far
-side. It copies EPOCH and TAG from the request into every response packet
-of that request. The requester reads and drops a response whose TAG differs
-from its current tag, and ignores EPOCH. A response whose TAG bits 27:25
-name an epoch other than the requester's own epoch is dropped already where
-it enters the response buffer, so it takes no room, and so are the words of
-a response packet whose first burst (the one that carries its header) was
-not received. A response with TAG 0 is taken as current.
+tunnel failure (LINK_FAIL rising on the requester's side, see
+:doc:`interface`), so TAG is never 0. The completer discards a request
+without issuing it when its EPOCH differs from the completer's own epoch,
+its TAG bits 27:25 differ from the last epoch the completer has seen from
+the far side, or its TAG bits 24:22 differ from the far requester's
+generation. The completer learns that generation from the IDLE link word
+that precedes the REPLAY_START its receiver accepts (:doc:`retry`), so it
+is in place before the first beat of the replay. It copies EPOCH and TAG
+from the request into every response packet of that request. A response
+whose TAG differs from the requester's current tag is dropped where it
+enters the response buffer, so it takes no room, and so are the words of a
+response packet whose first burst (the one that carries its header) was not
+received. A response with TAG 0 is taken as current.
 
 A write of ``n`` beats is ``2 + 9n`` words and a read request 2 words. A
 write response is 1 word and a read response of ``n`` beats ``1 + 9n`` words

@@ -29,8 +29,8 @@ UP           up              Data flows. The receiver commits and the
                              transmitter sends numbered beats.
 RETRAIN      retrain         Every lane's block lock is dropped, and the side
                              returns to LOCK keeping its link state.
-FAIL         down or         Too few lanes are healthy. Left for LOCK when
-             retrain         enough lanes are healthy again.
+FAIL         down            Too few lanes are healthy. Left for LOCK when
+                             enough lanes are healthy again.
 ===========  ==============  ===================================================
 
 STATE is sent as down until the side has settled an epoch after its own
@@ -41,7 +41,12 @@ healthy. The 16-lane map is chosen when all 16 lanes are healthy, and
 otherwise the 8-lane map of the lowest eight healthy lanes. A retrain that
 was not requested through CTRL.RETRAIN never widens an 8-lane map. In D2D
 fewer than eight healthy lanes, and in C2C any unhealthy lane, lead to FAIL
-and the LINK_FAIL interrupt. The side sends MAP_REQ 1 for the 8-lane map and
+and the LINK_FAIL interrupt. In D2D a side also sets LINK_STATUS.LINK_FAIL
+and raises LINK_FAIL while the far side reports STATE down after its epoch
+has been seen, which the far side does in FAIL and after its own reset. Its
+own state machine is not changed by that, so it waits in EXCHANGE as for any
+far side that is not aligned, and the packet path retrains and degrades as
+before. The tunnel ends its transactions on both sides (:doc:`interface`). The side sends MAP_REQ 1 for the 8-lane map and
 0 for the 16-lane map. The far transmitter follows MAP_REQ at its next
 metaframe boundary and reports the map it sends in MAP_ECHO.
 

@@ -71,9 +71,10 @@ treated as one.
 ==============  ===================  ===========  =====================================
 Type            Sequence field       Request id   Sent
 ==============  ===================  ===========  =====================================
-IDLE            next number          0            before link-up, before the exchange,
-                                                  with the window full, and in a gap of
-                                                  the replay read-ahead
+IDLE            next number          generation   before link-up, before the exchange,
+                                                  with the window full, in a gap of the
+                                                  replay read-ahead, and directly
+                                                  before every REPLAY_START
 RETRY_REQUEST   next expected        new id       after a rollback or a retry timeout
 REPLAY_START    first replayed beat  echoed id    in answer to a request, or on an
                                                   acknowledge timeout
@@ -138,9 +139,11 @@ numbered, damaged     forward (the  drop    drop     request, WAIT
 sequence field or     abort,        drop    drop     request, WAIT
 fold off the count    SETTLE
 REPLAY_START with an  abort,        drop    accept,  restart the count
-id of ours            SETTLE                DISCARD
+id of ours, after an  SETTLE                DISCARD
+IDLE link beat
 REPLAY_START with     abort,        drop    drop     request, WAIT
-another id            SETTLE
+another id, or with   SETTLE
+no IDLE before it
 other link beat       ignore        ignore  ignore   ignore
 ====================  ============  ======  =======  ====================
 
@@ -172,6 +175,35 @@ same interval is safe, because its first number is not above the commit
 point and every beat after it was sent after the interval began. An id comes
 round again only after 256 requests, far longer than an answer can stay in
 flight.
+
+Requester generation
+--------------------
+
+The tunnel requester of each side counts its failures in a 3-bit generation
+(:doc:`link_format`, TAG), and the far completer refuses requests of any
+other generation. The generation reaches the far completer in the link
+beats of the exchange, in stream order ahead of the replay. The link
+control word has no spare field, so the generation travels in the
+request-id field of IDLE link beats, and the transmitter sends an IDLE link
+beat directly before every REPLAY_START. Only link beats (a request of its
+own receiver) may come between the two.
+
+The receiver keeps the generation of the last good IDLE link beat and
+forgets it at every numbered or damaged beat and at every halt. It accepts a
+REPLAY_START (in WAIT or DISCARD) only while it holds a generation, and in
+that cycle it passes the generation to the completer (``rr_far_gen``). Every
+beat forwarded after that acceptance was sent after the REPLAY_START, so it
+reaches the completer behind the new generation. A REPLAY_START whose IDLE
+beat was lost is dropped like one with a stale id, the retry timeout asks
+again, and the transmitter sends a new pair. The completer's value changes
+at no other time, in particular not at a failure of its own side.
+
+The pair is safe because the generation of a side changes only while its
+link is down for a failure or a peer reset, which takes the far link down
+too (the far side sees RETRAIN, DOWN or a new epoch in the diagnostic words
+before its own link can come up again), and a halt of the far receiver
+forgets the generation it holds. An IDLE beat sent before a change can
+therefore never pair with a REPLAY_START sent after it.
 
 Timeouts and attempts
 ---------------------
@@ -287,7 +319,7 @@ back to back, and none otherwise.
 Models
 ------
 
-``make -C model`` builds and runs the four checks below with rumur, and fails
+``make -C model`` builds and runs the five checks below with rumur, and fails
 if one reports an error or runs past five minutes. Every check holds
 invariants and asserts for no loss, no duplication and order (each word that
 reaches the commit point is the next one sent, checked through ghost numbers
@@ -313,6 +345,10 @@ retry_resets   either end reset at any moment (new epoch, flush of the
                survivor) and retrains at any moment
 retry_tx_pipe  the transmit pipeline cycle by cycle: slot plan, input stage,
                RAM write and read-ahead, queue, restarts, window
+tunnel_fence   tunnel requests of one direction across link failures, retrains
+               and returns: the requester generation, the IDLE and REPLAY_START
+               pair, damaged beats of every kind, lost requests, the completer's
+               refusal of old generations and the responses of executed requests
 =============  ==================================================================
 
 Sizes: sequence space 4, window 2, 2 words per beat, data runs of at most 2
@@ -321,6 +357,19 @@ flight in each direction. The pipeline model uses a sequence space of 4, a
 window of 3 and a read-ahead queue of 2. The four runs take 198 s, 129 s,
 13 s and 5 s on 8 threads (6.6 million, 5.3 million, 0.4 million and 57
 thousand states).
+
+The fence model checks that a request fenced at a failure (one not yet
+delivered to the completer when the requester ended it with SLVERR) never
+executes, and that from every state a state with every accepted request
+answered can be reached. Its sizes are 3 requests, 3 generations, 2
+failures and 1 retrain, a window of 2 and 3 beats in flight. It took 127 s
+on 3 threads (4.3 million states). It leaves out packet channels, the
+sequence fold, request ids (every REPLAY_START answers a current request),
+peer resets and epochs, and generation wrap (no request outlives seven
+failures), and a failure takes the link of both sides down at once. With
+the switch ``ANY_IDLE`` (the completer takes the generation from any IDLE
+link beat and every REPLAY_START is accepted) it fails, and both
+counterexamples are in the table below.
 
 The models leave out the following:
 
@@ -344,7 +393,8 @@ The models leave out the following:
 Counterexamples
 ---------------
 
-The first six rows were found by the models, the last two by the unit test.
+The first six rows and the last two were found by the models, the others by
+the unit test.
 Each was fixed by the rule given, and the models or the test now pass.
 
 ======================================  ======================================  ===================
@@ -380,6 +430,18 @@ unit test: a resumed beat lost by a     the retry timeout also runs in SETTLE   
 stopped commit stage left the receiver
 in SETTLE for good, and the far
 transmitter replayed forever
+tunnel_fence, generation from any IDLE  the generation is taken only from the   top-level link
+beat: the IDLE beat of the new          IDLE beat directly before the accepted  failure tests
+generation was damaged, the replay was  REPLAY_START (retry_retrain,
+accepted under the old generation and   retry_peer_reset check every forwarded
+a queued request ended with SLVERR      beat against the far generation)
+executed after the return
+tunnel_fence, generation from any IDLE  as above                                top-level hang
+beat: a request accepted after the                                              test of the
+return reached the completer before                                             verification plan
+any IDLE beat of the new generation,
+was refused without a response and
+stayed outstanding for good
 ======================================  ======================================  ===================
 
 The pipeline model also showed that a replayed beat must be planned only

@@ -51,6 +51,7 @@ module azd_link_mgr (
   localparam integer STATE_W = AZD_DIAG_STATE_HI - AZD_DIAG_STATE_LO + 1;
   localparam integer FIELD_LO = AZD_DIAG_PEER_EPOCH_LO;
   localparam DEGRADE_EN = (BUILD == AZD_BUILD_D2D) && (LANES > MAP8_LANES);
+  localparam FAR_FAIL_EN = (BUILD == AZD_BUILD_D2D);
 
   // bring-up timing, in metaframes of the own transmitter unless noted
   localparam integer SETTLE_MF = 16;
@@ -175,8 +176,11 @@ module azd_link_mgr (
   reg [ST_W-1:0] lm_state;
   reg [ST_W-1:0] lm_state_nxt;
 
-  // status for the registers
-  assign lm_link_fail = (lm_state == ST_FAIL);
+  // status for the registers; in D2D a far side that reports DOWN once its epoch has been seen is in
+  // FAIL or was reset, and the link counts as failed here too, so that the tunnel ends its transactions
+  wire lm_far_down = FAR_FAIL_EN && lm_seen_ok && (lm_peer_state == AZD_LSTATE_DOWN);
+  reg lm_far_down_q;
+  assign lm_link_fail = (lm_state == ST_FAIL) || lm_far_down;
   assign lm_peer_epoch = lm_seen_epoch;
 
   wire lm_enter_lock;
@@ -519,6 +523,7 @@ module azd_link_mgr (
       lm_ev_retrain <= 1'b0;
       lm_ev_link_fail <= 1'b0;
       lm_ev_align_loss <= 1'b0;
+      lm_far_down_q <= 1'b0;
     end else begin
       lm_diag_fields <= {lm_health_field, lm_report, lm_req, lm_echo, lm_epoch, lm_seen_epoch};
       lm_link_state <= lm_report;
@@ -529,7 +534,9 @@ module azd_link_mgr (
       lm_ev_link_down <= !lm_link_up_nxt && lm_link_up;
       lm_ev_degrade <= lm_degrade_req || lm_lock_req8 || (lm_tx_change && lm_tx_adopt8);
       lm_ev_retrain <= lm_to_retrain;
-      lm_ev_link_fail <= lm_state_change && (lm_state_nxt == ST_FAIL);
+      lm_far_down_q <= lm_far_down;
+      lm_ev_link_fail <= (lm_state_change && (lm_state_nxt == ST_FAIL) && !lm_far_down) ||
+          (lm_far_down && !lm_far_down_q && (lm_state != ST_FAIL));
       lm_ev_align_loss <= dsk_ev_align_loss;
     end
   end

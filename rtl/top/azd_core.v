@@ -1341,7 +1341,6 @@ module azd_core (
           .s_axi_rlast(s_axi_rlast),
           .lm_link_up(lm_link_up),
           .lm_link_fail(lm_link_fail),
-          .lm_peer_state(lm_peer_state),
           .lm_peer_reset(lm_peer_reset),
           .lm_epoch(lm_epoch),
           .lm_peer_epoch(lm_peer_epoch),

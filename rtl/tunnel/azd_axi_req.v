@@ -40,7 +40,6 @@ module azd_axi_req (
     s_axi_rlast,
     lm_link_up,
     lm_link_fail,
-    lm_peer_state,
     lm_peer_reset,
     lm_epoch,
     lm_peer_epoch,
@@ -145,7 +144,6 @@ module azd_axi_req (
   output wire s_axi_rlast;
   input wire lm_link_up;
   input wire lm_link_fail;
-  input wire [1:0] lm_peer_state;
   input wire lm_peer_reset;
   input wire [AZD_EPOCH_W-1:0] lm_epoch;
   input wire [AZD_EPOCH_W-1:0] lm_peer_epoch;
@@ -172,14 +170,12 @@ module azd_axi_req (
     else rq_run_q <= 1'b1;
   end
 
-  // failures: a peer reset, the link entering FAIL, or the far side reporting DOWN once the link
-  // has been up, which it does in FAIL and after its own reset
+  // failures: a peer reset, or LINK_FAIL, which is set in FAIL of either side
   reg rq_fail_q;
   reg [AZD_HDR_GEN_W-1:0] rq_gen_q;
   reg rq_tag_ok_q;
   reg [AZD_HDR_EPOCH_W-1:0] rq_far_epoch_q;
-  wire rq_far_fail = rq_tag_ok_q && (lm_peer_state == AZD_LSTATE_DOWN);
-  wire rq_fail = lm_link_fail || rq_far_fail;
+  wire rq_fail = lm_link_fail;
   wire rq_ev_peer = lm_peer_reset;
   wire rq_ev_fail = rq_ev_peer || (rq_fail && !rq_fail_q);
   wire [AZD_HDR_TAG_W-1:0] rq_tag = {lm_epoch, rq_gen_q};

@@ -124,6 +124,7 @@ module azd_link_mgr_miter (
     assert (u_orig.lm_ev_link_down == u_mut.lm_ev_link_down);
     assert (u_orig.lm_ev_link_fail == u_mut.lm_ev_link_fail);
     assert (u_orig.lm_ev_link_up == u_mut.lm_ev_link_up);
+    assert (u_orig.lm_far_down_q == u_mut.lm_far_down_q);
     assert (u_orig.lm_ev_retrain == u_mut.lm_ev_retrain);
     assert (u_orig.lm_link_state == u_mut.lm_link_state);
     assert (u_orig.lm_link_up == u_mut.lm_link_up);

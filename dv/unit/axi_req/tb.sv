@@ -67,7 +67,8 @@ module tb;
   logic pb_flush;
   logic [5:0] pb_tag;
   logic [2:0] rq_gen;
-  // far link state as reported in its diagnostic words: UP, or DOWN while it is in FAIL
+  // far link state as reported in its diagnostic words: UP, or DOWN while it is in FAIL, which the
+  // link manager reports as LINK_FAIL
   logic [1:0] peer_state = 2'd2;
   wire far_down = peer_state == 2'd0;
 
@@ -112,8 +113,7 @@ module tb;
       .s_axi_rresp(rresp),
       .s_axi_rlast(rlast),
       .lm_link_up(link_up),
-      .lm_link_fail(link_fail),
-      .lm_peer_state(peer_state),
+      .lm_link_fail(link_fail || far_down),
       .lm_peer_reset(peer_reset),
       .lm_epoch(own_epoch),
       .lm_peer_epoch(far_epoch),

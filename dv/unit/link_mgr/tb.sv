@@ -48,6 +48,7 @@ module tb;
   wire lm_ev_degrade[SIDES];
   wire lm_ev_retrain[SIDES];
   wire lm_ev_link_fail[SIDES];
+  wire lm_link_fail[SIDES];
   wire lm_ev_align_loss[SIDES];
 
   for (genvar s = 0; s < SIDES; s++) begin : g_side
@@ -87,6 +88,7 @@ module tb;
         .lm_ev_degrade    (lm_ev_degrade[s]),
         .lm_ev_retrain    (lm_ev_retrain[s]),
         .lm_ev_link_fail  (lm_ev_link_fail[s]),
+        .lm_link_fail     (lm_link_fail[s]),
         .lm_ev_align_loss (lm_ev_align_loss[s])
     );
     always @(posedge clk)
@@ -390,6 +392,34 @@ module tb;
       if (lm_link_up[0] || lm_link_up[1]) fail("link up with fewer than eight lanes");
       if (n_fail[1] == 0) fail("no link failure reported");
       if (n_fail[0] != 0) fail("healthy side reported a link failure");
+    end else if (scenario == "far_fail") begin
+      // nine lanes into side 1 die with the link up: side 1 enters FAIL and reports DOWN, and
+      // side 0 raises LINK_FAIL from the next diagnostic word on, once only, until side 1 is back
+      int n;
+      longint fail_cycle;
+      reg_link_en[0] = 1'b1;
+      reg_link_en[1] = 1'b1;
+      wait_link(24, "bring-up");
+      for (int p = 0; p < 9; p++) kill_lane(0, p);
+      n = 0;
+      while (n_fail[1] == 0) begin
+        @(posedge clk);
+        if (++n > 60 * mf_len) fail("side 1 never entered FAIL");
+      end
+      fail_cycle = cycle;
+      if (n_fail[0] != 0) fail("side 0 reported LINK_FAIL before side 1 entered FAIL");
+      n = 0;
+      while (!lm_link_fail[0]) begin
+        @(posedge clk);
+        if (++n > (2 * mf_len * 67) / 64 + 100) fail("side 0 did not see the far FAIL in time");
+      end
+      $display("side 0 LINK_FAIL %0d cycles after side 1 entered FAIL", cycle - fail_cycle);
+      run_mf(4);
+      if (!lm_link_fail[0] || n_fail[0] != 1) fail("side 0 LINK_FAIL not held once while side 1 is in FAIL");
+      for (int p = 0; p < 9; p++) revive_lane(0, p);
+      wait_link(60, "return after the far failure");
+      if (lm_link_fail[0] || lm_link_fail[1]) fail("LINK_FAIL set with the link up");
+      if (n_fail[0] != 1) fail("side 0 reported the far failure more than once");
     end else if (scenario == "no_lanes") begin
       // every lane of one direction dead: no diagnostic word arrives, the link still fails
       for (int p = 0; p < LANES; p++) kill_lane(0, p);
