@@ -6,7 +6,8 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
-D1 to D9 come from a review of the landed D2D design.
+D1 to D9 come from a review of the landed D2D design, and D11 to D14 from
+a review of the tunnel at a link failure.
 A covering test marked as not yet written is in the plan of
 :doc:`verification` but not yet in the suite.
 
@@ -253,3 +254,46 @@ A covering test marked as not yet written is in the plan of
        their data sits in register-file macros.
      - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
        top_rate_64, top_three_commits
+   * - D11
+     - A request ended with SLVERR at a link failure while it was in the
+       channel 64 transmit queue or the replay buffer was sent after the link
+       returned and executed at the far memory, after its SLVERR.
+     - data integrity
+     - Every failure advances the requester generation carried in the tag,
+       and the far completer refuses requests of any other generation. The
+       generation reaches the completer in the IDLE link beat that directly
+       precedes the REPLAY_START its receiver accepts, ahead of every
+       replayed beat.
+     - Murphi model tunnel_fence, retry bench (every forwarded beat checked
+       against the far generation), cpl_stale_epoch, top_link_fail_inflight
+   * - D12
+     - The generation was first carried in any IDLE link beat. After a
+       return, a request accepted after the failure reached the completer
+       before an IDLE beat of the new generation (the beats before it lost or
+       damaged, or none sent), was refused without a response, and 31
+       requests stayed outstanding for good. A damaged IDLE beat also let a
+       fenced request execute under the old generation.
+     - hang
+     - A REPLAY_START is accepted only directly behind a good IDLE link beat,
+       with no numbered or damaged beat between, and the completer's
+       generation changes only at that acceptance. The transmitter always
+       sends the pair.
+     - Murphi model tunnel_fence (liveness, and its ANY_IDLE variant shows
+       both cases), top_link_fail_axi
+   * - D13
+     - A side whose far side alone was in FAIL gave no SLVERR, so its
+       transactions waited for the link to return.
+     - hang
+     - FAIL reports STATE down, and in D2D a far side that reports down
+       after its epoch was seen sets LINK_FAIL, which ends the tunnel
+       transactions within two metaframes and 100 cycles of the far FAIL.
+     - link_mgr_far_fail, axi_req_far_fail, top_far_fail_axi
+   * - D14
+     - A fenced request never gets a response, but the requester kept the
+       reservation of every request ended with SLVERR at a link failure
+       until its response came, so the response buffer room would be lost.
+     - deadlock
+     - Every failure releases all reservations and empties the response
+       buffer, and responses whose tag is not the present one are dropped
+       where they enter it.
+     - axi_req_link_fail, axi_req_far_fail, rxbuf_tag_random

@@ -365,8 +365,14 @@ answered can be reached. Its sizes are 3 requests, 3 generations, 2
 failures and 1 retrain, a window of 2 and 3 beats in flight. It took 127 s
 on 3 threads (4.3 million states). It leaves out packet channels, the
 sequence fold, request ids (every REPLAY_START answers a current request),
-peer resets and epochs, and generation wrap (no request outlives seven
-failures), and a failure takes the link of both sides down at once. With
+peer resets and epochs, generation wrap (no request outlives seven
+failures), and freezes, in which one receiver halts while the far
+transmitter stays up. A failure takes the link of both sides down at once.
+After a freeze the far transmitter may send a REPLAY_START without a new
+IDLE beat, and the receiver still holds a generation then, because every
+beat it receives in the round trip of its SEQ_SYNC is an IDLE link beat or
+a numbered beat, and a numbered beat makes the transmitter send an IDLE
+beat before the REPLAY_START. With
 the switch ``ANY_IDLE`` (the completer takes the generation from any IDLE
 link beat and every REPLAY_START is accepted) it fails, and both
 counterexamples are in the table below.
