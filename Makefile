@@ -113,15 +113,51 @@ PNR_UNITS ?= azd_lane_tx
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 SYN_REPORTS = $(CURDIR)/build/syn/reports/asap7
 
-.PHONY: synth pnr
+.PHONY: synth pnr gate gate_test
 synth:
-	$(ORFS) DESIGN_NAME=$(SYN_TOP) synth
-	$(ORFS) DESIGN_NAME=$(SYN_TOP) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) NUM_CORES=4 synth
+	$(ORFS) DESIGN_NAME=$(SYN_TOP) NUM_CORES=4 run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	@head -1 $(SYN_REPORTS)/$(SYN_TOP)/base/synth_timing.txt | grep -v "slack -"
 
+# a unit is named alone or as unit:size, where the size picks a reduced configuration of
+# syn/config.mk and the flow variant pnr_size
 pnr:
-	@set -e; for u in $(PNR_UNITS); do \
-	  $(ORFS) DESIGN_NAME=$$u FLOW_VARIANT=pnr NUM_CORES=4 finish; \
-	  $(ORFS) DESIGN_NAME=$$u FLOW_VARIANT=pnr run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl; \
-	  tail -1 $(SYN_REPORTS)/$$u/pnr/pnr_signoff.txt | grep -q PASS; \
+	@set -e; for entry in $(PNR_UNITS); do \
+	  u=$${entry%%:*}; v=pnr; [ "$$u" = "$$entry" ] || v=pnr_$${entry#*:}; \
+	  $(ORFS) DESIGN_NAME=$$u FLOW_VARIANT=$$v NUM_CORES=4 finish; \
+	  $(ORFS) DESIGN_NAME=$$u FLOW_VARIANT=$$v run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl; \
+	  tail -1 $(SYN_REPORTS)/$$u/$$v/pnr_signoff.txt | grep -q PASS; \
 	done
+
+# gate-level checks of the synthesized C2C top (make synth SYN_TOP=azd_c2c_top) with the
+# platform's cell models and the RAM models of syn/models
+GATE_TOP := azd_c2c_top
+GATE_NETLIST ?= $(CURDIR)/$(BUILD)/syn/results/asap7/$(GATE_TOP)/base/1_2_yosys.v
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_MODELS = $(GATE_NETLIST) $(wildcard syn/models/*.v) $(wildcard $(GATE_CELL_DIR)/*RVT*.v) \
+  $(GATE_CELL_DIR)/empty.v
+GATE_TEST ?= top_c2c_smoke
+GATE_SEED ?= 1
+
+# from unknown state in Icarus: reset, release, every control output known
+gate:
+	@test -f $(GATE_NETLIST) || { echo "TEST FAILED: no netlist $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	iverilog -g2012 $(RTL_INC) -s azd_gate_tb -o $(BUILD)/gate/known.vvp dv/gate/azd_gate_tb.v \
+	  $(GATE_MODELS) 2> $(BUILD)/gate/known_compile.log || { cat $(BUILD)/gate/known_compile.log; exit 1; }
+	vvp -n $(BUILD)/gate/known.vvp | tee $(BUILD)/gate/known.log
+	@grep -q "TEST PASSED" $(BUILD)/gate/known.log && ! grep -q "TEST FAILED" $(BUILD)/gate/known.log
+
+# one top-level test of the C2C list with the netlist in place of the top on both sides,
+# through the bench variant that sees only the ports
+gate_test:
+	@test -f $(GATE_NETLIST) || { echo "TEST FAILED: no netlist $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(BUILD)/gate/top
+	verilator --binary --assert --timing -O1 --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+	  -Wno-style -Wno-SPECIFYIGN -MAKEFLAGS OPT_FAST=-O1 --top-module tb -j $(JOBS) \
+	  -f dv/tb/tb_c2c_gate.f $(GATE_MODELS) -Mdir $(BUILD)/gate/top > $(BUILD)/gate/top/compile.log 2>&1 \
+	  || { tail -20 $(BUILD)/gate/top/compile.log; exit 1; }
+	$(BUILD)/gate/top/Vtb +test=$(GATE_TEST) +seed=$(GATE_SEED) +verilator+rand+reset+2 \
+	  | tee $(BUILD)/gate/top/$(GATE_TEST).log | grep -E "TEST|scoreboard|not run"
+	@grep -q "TEST PASSED" $(BUILD)/gate/top/$(GATE_TEST).log && \
+	  ! grep -q "TEST FAILED" $(BUILD)/gate/top/$(GATE_TEST).log
