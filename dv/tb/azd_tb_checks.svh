@@ -14,16 +14,15 @@ logic [AZD_SEQ_W-1:0] tx_acked[2];
 logic [AZD_SEQ_W-1:0] tx_next[2];
 logic [AZD_POOL_ROW_W:0] pool_xoff[2];
 logic [7:0] unack_limit[2];
-// the C2C file list sets the define, since Verilator resolves hierarchical names in unbuilt branches too
-`ifdef AZD_TB_C2C
+// the C2C file list sets the define, since Verilator resolves hierarchical names in unbuilt branches too;
+// a netlist in place of the top has none of these signals
+`ifdef AZD_TB_PORTS_ONLY
+`include "azd_tb_paths_ports.svh"
+`elsif AZD_TB_C2C
 `include "azd_tb_paths_c2c.svh"
 `else
 `include "azd_tb_paths.svh"
 `endif
-assign pool_xoff[0] = side_a.u_dut.u_core.reg_pool_xoff;
-assign pool_xoff[1] = side_b.u_dut.u_core.reg_pool_xoff;
-assign fc_pool_off[0] = side_a.u_dut.u_core.u_fc.fc_pool_off;
-assign fc_pool_off[1] = side_b.u_dut.u_core.u_fc.fc_pool_off;
 
 azd_beat_dec #(
     .CHECK_FIELDS(0),

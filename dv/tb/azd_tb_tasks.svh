@@ -3,7 +3,8 @@ string test_name = "smoke";
 int mf_len = 256;
 int burst_max_words = AZD_BURST_MAX_DEFAULT;
 bit error_free = 1;
-bit internal_checks_required = 1;
+// a netlist has no internal signals, so its runs state the checks they leave out instead
+bit internal_checks_required = InternalConnected;
 bit tunnel = 0;
 string make_target = "test";
 bit feeder_stop = 0;
@@ -400,7 +401,9 @@ task automatic finish_test();
     check_errors++;
     $display(
         "TEST FAILED: pool overflow and XOFF-bound checkers are not connected to the design");
-  end
+  end else
+    $display(
+        "not run, the design shows only its ports: pool bound, XOFF bound, scheduler states, packer beats");
   if (error_free && !gen_active) begin
     expect_error_counters_zero(0);
     expect_error_counters_zero(1);

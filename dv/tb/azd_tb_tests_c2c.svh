@@ -64,7 +64,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
           follow_at[l]   = g_oob.oob.last_good_end[l] + fc_bound[l];
           follow_cal[l]  = g_oob.oob.good_cal[l];
         end
-        if (!hold_link_enable[l] || !side_active(s)) continue;
+        if (!InternalConnected || !hold_link_enable[l] || !side_active(s)) continue;
 
         // every channel XOFF from a failure until a good round
         if (hold_active[l] && cycle >= hold_since[l] + fc_bound[l]) begin
@@ -100,7 +100,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
       for (int p = 0; p < AZD_SLICES; p++)
       if (!side_active(side) || pool_used[side][p] < AZD_POOL_XOFF_C2C) above_since[side][p] = 0;
       else if (above_since[side][p] == 0) above_since[side][p] = cycle;
-      if (g_oob.oob.sent_rounds[side] != seen_sent[side]) begin
+      if (InternalConnected && g_oob.oob.sent_rounds[side] != seen_sent[side]) begin
         seen_sent[side] = g_oob.oob.sent_rounds[side];
         for (int p = 0; p < AZD_SLICES; p++)
         if (above_since[side][p] != 0 && above_since[side][p] + round_cycles + 14 * 4 + 8 < cycle) begin
@@ -223,8 +223,8 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
         g_oob.oob.good_rounds[0], g_oob.oob.good_rounds[1], g_oob.oob.bad_rounds[0],
         g_oob.oob.bad_rounds[1], followed_rounds[0], followed_rounds[1], hold_cycles[0],
         hold_cycles[1], recoveries[0], recoveries[1], pool_rounds_checked);
-    if (g_oob.oob.sent_rounds[0] == 0 || g_oob.oob.sent_rounds[1] == 0 || followed_rounds[0] == 0 ||
-        followed_rounds[1] == 0)
+    if (g_oob.oob.sent_rounds[0] == 0 || g_oob.oob.sent_rounds[1] == 0 ||
+        InternalConnected && (followed_rounds[0] == 0 || followed_rounds[1] == 0))
       fail_now("no out-of-band round was sent and followed on one of the links");
     expect_counter(0, AZD_CNT_POOL_GUARD, "POOL_GUARD", 0);
     expect_counter(1, AZD_CNT_POOL_GUARD, "POOL_GUARD", 0);
