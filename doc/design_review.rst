@@ -7,8 +7,6 @@ in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
 D1 to D9 come from a review of the landed D2D design.
-A covering test marked as not yet written is in the plan of
-:doc:`verification` but not yet in the suite.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +57,7 @@ A covering test marked as not yet written is in the plan of
        aligned. In C2C a CRC4 failure, a missing or misplaced FC_SYNC and a
        reset of the receive domain force every channel XOFF at once, until
        a good round reaches the core.
-     - top_reverse_stuck_stall (not yet written), top_c2c_reset_domains,
+     - top_reverse_stuck_stall, top_c2c_reset_domains,
        top_c2c_oob_faults, oob_fc bench (oob_sync_errors,
        oob_reset_domains)
    * - R6
@@ -132,7 +130,6 @@ A covering test marked as not yet written is in the plan of
      - Data commits only at the next good burst or idle word. Link words
        never move the commit point.
      - parse bench (link beats between data beats), top_commit_link_word
-       (not yet written)
    * - C2
      - C2C, a burst word with SOP fails CRC24 and its whole packet follows.
        The rules of R8 cannot name its channel, and the packet vanished with

@@ -23,7 +23,10 @@ models:
   of lock, bit and block slips, skip insertion and deletion at any metaframe
   position, and edits of the descrambled stream (whole rows dropped or
   repeated, framing bits 00 and 11, unknown control forms, a flipped
-  inversion bit, damaged scrambler-state words and diagnostic CRC32 errors);
+  inversion bit, damaged scrambler-state words and diagnostic CRC32 errors).
+  A single bit flip can also be aimed at a data word chosen by its content
+  before it reaches the model, at the next burst or idle word of a lane, or
+  at the next burst or idle word with the reset-calendar bit set;
 * AXI4-Stream source and sink models per port, with random TVALID and TREADY
   gaps, random ``chan_ready`` patterns and stalled channels;
 * AXI4 master and slave models with random IDs, lengths, sizes and delays,
@@ -266,8 +269,13 @@ top_replay_payload       payload words with bit 63 set, errors   invariants
                          forcing replays
 top_reverse_errors       errors on the reverse direction only,   no duplicate
                          forcing acknowledge-timeout replays
-top_reverse_stuck_stall  a reverse lane sticks while a sink is   no overflow
-                         stalled
+top_reverse_stuck_stall  a lane of b to a sticks while every     side a holds every channel but 65
+                         sink of slice 0 at side b is stalled    at XOFF once no good calendar
+                         and its pool is still below             round has arrived for CAL_TIMEOUT
+                         POOL_THRESH.XOFF                        cycles, never at XON where the
+                                                                 calendar gives XOFF, 65 always at
+                                                                 XON, the 8-lane map, no overflow,
+                                                                 no loss
 top_threshold_errors     a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
                          threshold while error bursts hit
 top_eight_failures       eight consecutive failed attempts with  retrain, no SLVERR, nothing lost
@@ -288,9 +296,17 @@ top_msg_latency          doorbells under BurstMax load on every  latency within 
                          channel
 top_three_commits        packets of 64, 8 and 8 bytes with       invariants
                          BurstShort 64 on many channels
-top_commit_link_word     link beats between a burst's data and   invariants
-                         its closing word, errors on the
-                         closing word
+top_commit_link_word     RETRY.UNACK_LIMIT 32 at side a, so      every flip seen where it was
+                         runs of IDLE link beats fall inside     aimed, CRC24, SEQ_GAP, CRC32 and
+                         bursts; a bit flipped in a data word    REPLAY equal to the flips, no
+                         just before such a run, or in the       retrain, no loss or damaged byte
+                         CRC24 field of the word that closes
+                         the burst after it
+top_lost_reset_cal_hold  the reset-calendar bit of a burst or    side a never at XON where the
+                         idle word from side b flipped while     calendar from b gives XOFF, no
+                         stalled sinks at side b give the        forced XOFF, CRC24, CRC32 and
+                         calendar XOFF entries in several        REPLAY equal to the flips, no loss
+                         chunks
 top_c2c_channel_repeat   a payload error in channel 5's burst,   channel 5's packet flagged,
                          so the word that closes it and opens    channel 7's packet lost and its
                          channel 7's single-burst packet fails   next packet flagged

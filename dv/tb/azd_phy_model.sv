@@ -77,6 +77,18 @@ module azd_phy_model
   bit track;
   bit debug;
   bit damage[LANES];
+
+  // single flips aimed at one payload word of a lane, chosen before it reaches the model: a data
+  // word by its descrambled content, the next burst or idle control word, or the next burst or idle
+  // word with the reset-calendar bit on any lane
+  localparam int AimNone = 0;
+  localparam int AimData = 1;
+  localparam int AimClosing = 2;
+  localparam int AimResetCalendar = 3;
+  int aim_kind[LANES];
+  bit [63:0] aim_word[LANES];
+  int aim_bit[LANES];
+  int aimed_flips;
   edit_t edits[LANES][$];
   int edits_applied[EditKinds];
   int rt_position[LANES];
@@ -139,7 +151,11 @@ module azd_phy_model
       rt_crc32[l] = '0;
       rt_dirty[l] = 0;
       damage[l] = 0;
+      aim_kind[l] = AimNone;
+      aim_word[l] = '0;
+      aim_bit[l] = 0;
     end
+    aimed_flips = 0;
     rx_data = '0;
     rx_lock = '1;
   end
@@ -273,6 +289,25 @@ module azd_phy_model
     for (int l = 0; l < LANES; l++)
     if (rt_enable[l] && rt_locked[l] && (rt_position[l] < 8 || rt_position[l] > length - 8)) return 0;
     return 1;
+  endfunction
+
+  // both need the tracked stream (track set); a flip of the payload breaks the lane's CRC32 as well
+  function automatic void flip_data_word(int lane, bit [63:0] word, int position);
+    aim_kind[lane] = AimData;
+    aim_word[lane] = word;
+    aim_bit[lane]  = position;
+  endfunction
+
+  function automatic void flip_closing_word(int lane, int position);
+    aim_kind[lane] = AimClosing;
+    aim_bit[lane]  = position;
+  endfunction
+
+  function automatic void flip_reset_calendar();
+    for (int l = 0; l < LANES; l++) begin
+      aim_kind[l] = AimResetCalendar;
+      aim_bit[l]  = AZD_CW_RSTCAL;
+    end
   endfunction
 
   function automatic int edits_pending();
@@ -554,6 +589,18 @@ module azd_phy_model
       default: begin
         // damage mode: one payload bit of every scrambled word, framing and diagnostic words intact
         if (damage[lane] && scrambled) plain[0] ^= 1'b1;
+        if ((aim_kind[lane] == AimData && data && plain == aim_word[lane]) ||
+            ((aim_kind[lane] == AimClosing ||
+              (aim_kind[lane] == AimResetCalendar && plain[AZD_CW_RSTCAL])) &&
+             scrambled && block[65:64] == AZD_FRM_CTRL && plain[63] &&
+             plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO] != AZD_CW_LINK)) begin
+          plain[aim_bit[lane]] ^= 1'b1;
+          if (aim_kind[lane] == AimResetCalendar)
+            for (int l = 0; l < LANES; l++) aim_kind[l] = AimNone;
+          aim_kind[lane] = AimNone;
+          aimed_flips++;
+          flips[lane]++;
+        end
         emit_block(lane, block, plain, scrambled);
       end
     endcase

@@ -912,7 +912,7 @@ initial begin
           "top_fc_loop"
       ) || selected(
           "top_pkt_counters"
-      ) || axi_test_selected() || fault_selected()))
+      ) || axi_test_selected() || fault_selected() || review_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 

@@ -296,5 +296,6 @@ module tb
   `include "azd_tb_tasks.svh"
   `include "azd_tb_tests.svh"
   `include "azd_tb_tests_link.svh"
+  `include "azd_tb_tests_review.svh"
 
 endmodule
