@@ -46,7 +46,7 @@ module azd_tx_queue (
   localparam integer RECS = 6;
   localparam integer RECN_W = 3;
   localparam integer NW_W = 5;
-  localparam integer NB_W = 8;
+  localparam integer BYTES_W = 8;
   localparam integer ROOM_LIMIT = CH_WORDS - BANKS;
   localparam integer ROW_LIMIT = ROWS - 1;
   localparam [CNT_W-1:0] ROOM_MAX = ROOM_LIMIT[CNT_W-1:0];
@@ -120,14 +120,14 @@ module azd_tx_queue (
 
   // tkeep is contiguous from byte 0, so counts come from its thermometer edges: bit b of the
   // count is set where a run of 2^b ones ends inside an aligned block of 2^(b+1)
-  function [NB_W-1:0] therm_count;
+  function [BYTES_W-1:0] therm_count;
     input [AZD_AXIS_KEEP_W-1:0] therm;
     integer b;
     integer m;
     begin
-      therm_count = {NB_W{1'b0}};
-      therm_count[NB_W-1] = therm[AZD_AXIS_KEEP_W-1];
-      for (b = 0; b < NB_W - 1; b = b + 1) begin
+      therm_count = {BYTES_W{1'b0}};
+      therm_count[BYTES_W-1] = therm[AZD_AXIS_KEEP_W-1];
+      for (b = 0; b < BYTES_W - 1; b = b + 1) begin
         for (m = 0; m < (AZD_AXIS_KEEP_W >> (b + 1)); m = m + 1) begin
           if (therm[m*(2<<b)+(1<<b)-1] && !therm[(m+1)*(2<<b)-1]) therm_count[b] = 1'b1;
         end
@@ -143,7 +143,7 @@ module azd_tx_queue (
   end
   // a word count never passes 16, so the upper bits stay clear
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [NB_W-1:0] txq_acc_count = therm_count(txq_word_therm);
+  wire [BYTES_W-1:0] txq_acc_count = therm_count(txq_word_therm);
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NW_W-1:0] txq_acc_words = txq_acc_count[NW_W-1:0];
 
@@ -181,7 +181,7 @@ module azd_tx_queue (
     end
   end
 
-  wire [NB_W-1:0] txq_wr_bytes = therm_count(txq_wr_keep_q);
+  wire [BYTES_W-1:0] txq_wr_bytes = therm_count(txq_wr_keep_q);
 
   // read request stage
   reg txq_rq_v_q;
@@ -251,68 +251,68 @@ module azd_tx_queue (
   // packet-length records, head first
   generate
     for (gc = 0; gc < CH; gc = gc + 1) begin : g_rec
-      reg [REC_W-1:0] rb_q[0:RECS-1];
-      reg [RECS-1:0] re_q;
-      reg [RECN_W-1:0] rn_q;
+      reg [REC_W-1:0] rec_bytes_q[0:RECS-1];
+      reg [RECS-1:0] rec_end_q;
+      reg [RECN_W-1:0] rec_count_q;
       reg started_q;
-      reg [REC_W-1:0] rb_d[0:RECS-1];
-      reg [RECS-1:0] re_d;
-      reg [RECN_W-1:0] rn_d;
+      reg [REC_W-1:0] rec_bytes_d[0:RECS-1];
+      reg [RECS-1:0] rec_end_d;
+      reg [RECN_W-1:0] rec_count_d;
       reg started_d;
       integer k;
       wire take_here = sch_take_valid && (sch_take_chan == gc);
-      wire arr_here = txq_wr_v_q && (txq_wr_chan_q == gc);
+      wire write_here = txq_wr_v_q && (txq_wr_chan_q == gc);
 
       always @* begin
-        for (k = 0; k < RECS; k = k + 1) rb_d[k] = rb_q[k];
-        re_d = re_q;
-        rn_d = rn_q;
-        started_d = started_q;
+        for (k = 0; k < RECS; k = k + 1) rec_bytes_d[k] = rec_bytes_q[k];
+        rec_end_d   = rec_end_q;
+        rec_count_d = rec_count_q;
+        started_d   = started_q;
 
         // scheduler takes a burst from the head packet
         if (take_here && sch_take_last) begin
-          for (k = 0; k < RECS - 1; k = k + 1) rb_d[k] = rb_q[k+1];
-          rb_d[RECS-1] = {REC_W{1'b0}};
-          re_d = {1'b0, re_q[RECS-1:1]};
-          rn_d = rn_q - 1'b1;
+          for (k = 0; k < RECS - 1; k = k + 1) rec_bytes_d[k] = rec_bytes_q[k+1];
+          rec_bytes_d[RECS-1] = {REC_W{1'b0}};
+          rec_end_d = {1'b0, rec_end_q[RECS-1:1]};
+          rec_count_d = rec_count_q - 1'b1;
           started_d = 1'b0;
         end else if (take_here) begin
-          rb_d[0]   = rb_q[0] - sch_take_bytes;
+          rec_bytes_d[0] = rec_bytes_q[0] - sch_take_bytes;
           started_d = 1'b1;
         end
 
         // written data joins the open tail or opens a record
-        if (arr_here) begin
-          if ((rn_d != 0) && !re_d[rn_d-1]) begin
-            rb_d[rn_d-1] = rb_d[rn_d-1] + {{(REC_W - NB_W) {1'b0}}, txq_wr_bytes};
-            re_d[rn_d-1] = txq_wr_last_q;
+        if (write_here) begin
+          if ((rec_count_d != 0) && !rec_end_d[rec_count_d-1]) begin
+            rec_bytes_d[rec_count_d-1] = rec_bytes_d[rec_count_d-1] + {{(REC_W - BYTES_W) {1'b0}}, txq_wr_bytes};
+            rec_end_d[rec_count_d-1] = txq_wr_last_q;
           end else begin
-            rb_d[rn_d] = {{(REC_W - NB_W) {1'b0}}, txq_wr_bytes};
-            re_d[rn_d] = txq_wr_last_q;
-            rn_d = rn_d + 1'b1;
+            rec_bytes_d[rec_count_d] = {{(REC_W - BYTES_W) {1'b0}}, txq_wr_bytes};
+            rec_end_d[rec_count_d] = txq_wr_last_q;
+            rec_count_d = rec_count_d + 1'b1;
           end
         end
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          for (k = 0; k < RECS; k = k + 1) rb_q[k] <= {REC_W{1'b0}};
-          re_q <= {RECS{1'b0}};
-          rn_q <= {RECN_W{1'b0}};
-          started_q <= 1'b0;
+          for (k = 0; k < RECS; k = k + 1) rec_bytes_q[k] <= {REC_W{1'b0}};
+          rec_end_q   <= {RECS{1'b0}};
+          rec_count_q <= {RECN_W{1'b0}};
+          started_q   <= 1'b0;
         end else begin
-          for (k = 0; k < RECS; k = k + 1) rb_q[k] <= rb_d[k];
-          re_q <= re_d;
-          rn_q <= rn_d;
-          started_q <= started_d;
+          for (k = 0; k < RECS; k = k + 1) rec_bytes_q[k] <= rec_bytes_d[k];
+          rec_end_q   <= rec_end_d;
+          rec_count_q <= rec_count_d;
+          started_q   <= started_d;
         end
       end
 
-      assign txq_rec_bytes[gc*REC_W+:REC_W] = rb_q[0];
-      assign txq_rec_end[gc] = re_q[0];
+      assign txq_rec_bytes[gc*REC_W+:REC_W] = rec_bytes_q[0];
+      assign txq_rec_end[gc] = rec_end_q[0];
       assign txq_rec_sop[gc] = !started_q;
-      assign txq_rec2_bytes[gc*REC_W+:REC_W] = rb_q[1];
-      assign txq_rec2_end[gc] = re_q[1];
+      assign txq_rec2_bytes[gc*REC_W+:REC_W] = rec_bytes_q[1];
+      assign txq_rec2_end[gc] = rec_end_q[1];
     end
   endgenerate
 
