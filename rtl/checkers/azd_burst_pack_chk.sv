@@ -7,15 +7,15 @@ module azd_burst_pack_chk #(
     input logic [1:0] ck_valid,
     input logic [FIFO_CNT_W-1:0] cnt0,
     input logic [FIFO_CNT_W-1:0] cnt1,
-    input logic [FIFO_CNT_W-1:0] cb0,
-    input logic [FIFO_CNT_W-1:0] cb1,
+    input logic [FIFO_CNT_W-1:0] bursts0,
+    input logic [FIFO_CNT_W-1:0] bursts1,
     input logic pop0,
     input logic pop1,
     input logic [1:0] out_cnt,
     input logic emit,
     input logic [5:0] fill,
     input logic open,
-    input logic open_e,
+    input logic open_engine,
     input logic adv,
     input logic [1023:0] beat_data,
     input logic [15:0] beat_ctrl,
@@ -49,11 +49,11 @@ module azd_burst_pack_chk #(
   a_fifo1_pop :
   assert property (pop1 |-> cnt1 != 0);
   a_bursts_in_fifo :
-  assert property (cb0 <= cnt0 && cb1 <= cnt1);
+  assert property (bursts0 <= cnt0 && bursts1 <= cnt1);
 
   // a started burst has its next chunk queued, so no idle word ever lands inside it
   a_open_has_chunk :
-  assert property (open |-> (open_e ? cnt1 : cnt0) != 0);
+  assert property (open |-> (open_engine ? cnt1 : cnt0) != 0);
   a_open_means_full_beat :
   assert property (emit && open |-> fill >= 6'd16);
 
@@ -125,20 +125,20 @@ bind azd_burst_pack azd_burst_pack_chk #(
     .ck_valid(sch_ck_valid),
     .cnt0(pk_cnt[0]),
     .cnt1(pk_cnt[1]),
-    .cb0(pk_cb[0]),
-    .cb1(pk_cb[1]),
+    .bursts0(pk_bursts[0]),
+    .bursts1(pk_bursts[1]),
     .pop0(pk_pop[0]),
     .pop1(pk_pop[1]),
     .out_cnt(pk_out_cnt_q),
     .emit(pk_emit_q),
     .fill(pk_fill_q),
     .open(pk_open_q),
-    .open_e(pk_open_e_q),
+    .open_engine(pk_open_engine_q),
     .adv(pk_adv),
     .beat_data(pk_beat_data),
     .beat_ctrl(pk_beat_ctrl),
     .beat_empty(pk_beat_empty),
-    .burst_short(pk_bs_q),
+    .burst_short(pk_burst_short_q),
     .mg_valid(mg_tx_valid),
     .mg_ready(pk_mg_ready),
     .mg_data(mg_tx_data),
