@@ -29,7 +29,7 @@ module azd_tx_sched_chk #(
     input logic [6:0] part,
     input logic [5:0] part_slot,
     input logic [WIN_W-1:0] part_infl,
-    input logic [6:0] new_w,
+    input logic [6:0] new_words,
     input logic [1:0] round,
     input logic [1:0] peer_round
 );
@@ -65,19 +65,19 @@ module azd_tx_sched_chk #(
     min_en_q <= min_en;
   end
 
-  logic [11:0] rule_rb, rule_size;
-  logic rule_re, rule_big, rule_mid;
+  logic [11:0] rule_rec_bytes, rule_size;
+  logic rule_rec_end, rule_big, rule_mid;
   always_comb begin
-    rule_rb   = rec_bytes[take_slot*12+:12];
-    rule_re   = rec_end[take_slot];
-    rule_big  = min_en_q ? rule_rb >= bpm_q : rule_rb >= bmax_q;
-    rule_mid  = min_en_q && rule_re && rule_rb > bmax_q && !rule_big;
-    rule_size = rule_big ? bmax_q : (rule_mid ? bmm_q : rule_rb);
+    rule_rec_bytes = rec_bytes[take_slot*12+:12];
+    rule_rec_end = rec_end[take_slot];
+    rule_big = min_en_q ? rule_rec_bytes >= bpm_q : rule_rec_bytes >= bmax_q;
+    rule_mid = min_en_q && rule_rec_end && rule_rec_bytes > bmax_q && !rule_big;
+    rule_size = rule_big ? bmax_q : (rule_mid ? bmm_q : rule_rec_bytes);
   end
 
   a_take_rule :
-  assert property (take_valid |-> (rule_big || rule_re) && take_bytes == rule_size &&
-                   take_last == (rule_re && rule_rb == rule_size));
+  assert property (take_valid |-> (rule_big || rule_rec_end) && take_bytes == rule_size &&
+                   take_last == (rule_rec_end && rule_rec_bytes == rule_size));
 
   // a slot is taken twice in a row only when the first take finished its packet, since the
   // sizing of the head record lags one take
@@ -110,7 +110,7 @@ module azd_tx_sched_chk #(
 
   // per-channel window behind the XOFF bound; words of the head burst already sent are off
   a_window :
-  assert property (take_valid |-> 9'(slot_infl) + 9'(new_w) <=
+  assert property (take_valid |-> 9'(slot_infl) + 9'(new_words) <=
                    9'(win) + ((part_slot == take_slot) ? 9'(part) : 9'd0));
   a_part_in_slot :
   assert property (WIN_W'(part) <= part_infl);
@@ -152,7 +152,7 @@ bind azd_tx_sched_engine azd_tx_sched_chk #(
     .part(sch_part_q),
     .part_slot(sch_part_slot_q),
     .part_infl(sch_infl_q[sch_part_slot_q]),
-    .new_w(sch_new_w),
+    .new_words(sch_new_words),
     .round(sch_round),
     .peer_round(sch_peer_round)
 );

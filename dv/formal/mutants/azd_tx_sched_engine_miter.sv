@@ -25,7 +25,7 @@ module azd_tx_sched_engine_miter (
   localparam int SLOT_W = 6;
   localparam int REC_W = 12;
   localparam int Q_W = 12;
-  localparam int NW_W = 5;
+  localparam int WORDS_W = 5;
   localparam int WIN_W = 8;
   localparam int RND_W = 2;
   localparam int BF_DEPTH = 16;
@@ -45,7 +45,7 @@ module azd_tx_sched_engine_miter (
   input logic [SLOTS*REC_W-1:0] sch_rec2_bytes;
   input logic [SLOTS-1:0] sch_rec2_end;
   input logic [1:0] pk_pop;
-  input logic [NW_W-1:0] pk_done_words;
+  input logic [WORDS_W-1:0] pk_done_words;
   input logic [RND_W-1:0] peer_round;
   input logic [RND_W-1:0] peer_round_mut;
 
@@ -56,10 +56,10 @@ module azd_tx_sched_engine_miter (
   logic take_last[2];
   logic rd_valid[2];
   logic [SLOT_W-1:0] rd_slot[2];
-  logic [NW_W-1:0] rd_words[2];
+  logic [WORDS_W-1:0] rd_words[2];
   logic ck_valid[2];
   logic [SLOT_W-1:0] ck_slot[2];
-  logic [NW_W-1:0] ck_words[2];
+  logic [WORDS_W-1:0] ck_words[2];
   logic ck_sop[2];
   logic ck_last[2];
   logic ck_eop[2];
@@ -167,43 +167,43 @@ module azd_tx_sched_engine_miter (
     assert (u_orig.sch_cand_q == u_mut.sch_cand_q);
     assert (u_orig.sch_cand_def_q == u_mut.sch_cand_def_q);
     assert (u_orig.sch_got_q == u_mut.sch_got_q);
-    assert (u_orig.sch_qcur_q == u_mut.sch_qcur_q);
+    assert (u_orig.sch_cur_quantum_q == u_mut.sch_cur_quantum_q);
     assert (u_orig.sch_bf_cnt_q == u_mut.sch_bf_cnt_q);
     assert (u_orig.sch_eng_infl_q == u_mut.sch_eng_infl_q);
     assert (u_orig.sch_part_q == u_mut.sch_part_q);
     assert (u_orig.sch_part_slot_q == u_mut.sch_part_slot_q);
-    assert (u_orig.sch_bf_wp_q == u_mut.sch_bf_wp_q);
-    assert (u_orig.sch_bf_rp_q == u_mut.sch_bf_rp_q);
+    assert (u_orig.sch_bf_wr_ptr_q == u_mut.sch_bf_wr_ptr_q);
+    assert (u_orig.sch_bf_rd_ptr_q == u_mut.sch_bf_rd_ptr_q);
     assert (u_orig.sch_done_q == u_mut.sch_done_q);
     for (int k = 0; k < 2; k++) assert (u_orig.sch_fill_slot_q[k] == u_mut.sch_fill_slot_q[k]);
     for (int k = 0; k < BF_DEPTH; k++) begin
       assert (u_orig.sch_bf_slot_q[k] == u_mut.sch_bf_slot_q[k]);
-      assert (u_orig.sch_bf_w_q[k] == u_mut.sch_bf_w_q[k]);
+      assert (u_orig.sch_bf_words_q[k] == u_mut.sch_bf_words_q[k]);
     end
     for (int k = 0; k < SLOTS; k++) begin
       assert (u_orig.sch_size_q[k] == u_mut.sch_size_q[k]);
       assert (u_orig.sch_size2_q[k] == u_mut.sch_size2_q[k]);
       assert (u_orig.sch_infl_q[k] == u_mut.sch_infl_q[k]);
-      assert (u_orig.sch_dfc_q[k] == u_mut.sch_dfc_q[k]);
-      assert (u_orig.sch_dq_q[k] == u_mut.sch_dq_q[k]);
+      assert (u_orig.sch_saved_def_q[k] == u_mut.sch_saved_def_q[k]);
+      assert (u_orig.sch_def_quantum_q[k] == u_mut.sch_def_quantum_q[k]);
     end
     if (in_phase0 || phase != 2'd3) begin
-      assert (!u_orig.sch_act_q && !u_orig.sch_wb_q && !u_orig.sch_cand_v_q);
+      assert (!u_orig.sch_act_q && !u_orig.sch_writeback_q && !u_orig.sch_cand_v_q);
       assert (u_orig.sch_fin_q == '0 && u_orig.sch_got_q == '0 && u_orig.sch_cont_q == '0);
       assert (!u_orig.sch_held_v_q && u_orig.sch_fill_v_q == '0);
       assert (u_orig.sch_srch_q == '0 && u_orig.sch_cur_q == '0);
     end
     if (in_phase0) begin
-      assert (u_mut.sch_act_q && !u_mut.sch_wb_q && u_mut.sch_fin_q == '0);
-      assert (u_orig.sch_sizable_q == '0 && u_orig.sch_dfc_q[0] == '0);
+      assert (u_mut.sch_act_q && !u_mut.sch_writeback_q && u_mut.sch_fin_q == '0);
+      assert (u_orig.sch_sizable_q == '0 && u_orig.sch_saved_def_q[0] == '0);
     end else if (phase == 2'd1) begin
-      assert (!u_mut.sch_act_q && u_mut.sch_wb_q && u_mut.sch_fin_q == SLOTS'(1));
+      assert (!u_mut.sch_act_q && u_mut.sch_writeback_q && u_mut.sch_fin_q == SLOTS'(1));
       assert (u_orig.sch_sizable_q == '0);
     end else if (phase == 2'd2) begin
-      assert (!u_mut.sch_act_q && !u_mut.sch_wb_q && u_mut.sch_fin_q == SLOTS'(1));
+      assert (!u_mut.sch_act_q && !u_mut.sch_writeback_q && u_mut.sch_fin_q == SLOTS'(1));
     end else begin
       assert (u_orig.sch_act_q == u_mut.sch_act_q);
-      assert (u_orig.sch_wb_q == u_mut.sch_wb_q);
+      assert (u_orig.sch_writeback_q == u_mut.sch_writeback_q);
       assert (u_orig.sch_fin_q == u_mut.sch_fin_q);
     end
   end
