@@ -306,15 +306,15 @@ module azd_tx_sched (
       end
 
       wire ck_proto = ck_slot_q == PROTO_S;
-      wire [AZD_BEAT_W-1:0] q_data = (ge == 0) ? txq0_rd_data : txq1_rd_data;
-      wire [AZD_POS_W-1:0] q_start = (ge == 0) ? txq0_rd_start : txq1_rd_start;
-      wire [AZD_BEAT_W-1:0] p_data = (ge == 0) ? axq_rd_data : axc_rd_data;
+      wire [AZD_BEAT_W-1:0] queue_data = (ge == 0) ? txq0_rd_data : txq1_rd_data;
+      wire [AZD_POS_W-1:0] queue_start = (ge == 0) ? txq0_rd_start : txq1_rd_start;
+      wire [AZD_BEAT_W-1:0] proto_data = (ge == 0) ? axq_rd_data : axc_rd_data;
       wire [AZD_CH_W-1:0] slice_chan = {1'b0, ck_slot_q[AZD_TDEST_W-1:0], ge == 1};
       wire [AZD_CH_W-1:0] proto_chan = (ge == 0) ? AZD_CH_AXI_REQ[AZD_CH_W-1:0] : AZD_CH_AXI_RSP[AZD_CH_W-1:0];
 
       assign sch_ck_valid[ge] = ck_valid_q;
-      assign sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W] = ck_proto ? p_data : q_data;
-      assign sch_ck_start[ge*AZD_POS_W+:AZD_POS_W] = ck_proto ? {AZD_POS_W{1'b0}} : q_start;
+      assign sch_ck_data[ge*AZD_BEAT_W+:AZD_BEAT_W] = ck_proto ? proto_data : queue_data;
+      assign sch_ck_start[ge*AZD_POS_W+:AZD_POS_W] = ck_proto ? {AZD_POS_W{1'b0}} : queue_start;
       assign sch_ck_words[ge*NW_W+:NW_W] = ck_words_q;
       assign sch_ck_sop[ge] = ck_sop_q;
       assign sch_ck_last[ge] = ck_last_q;
