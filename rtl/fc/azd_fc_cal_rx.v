@@ -39,18 +39,18 @@ module azd_fc_cal_rx (
   // prefix scans over the beat, one array entry per scan level
   reg [NWORDS-1:0] cr_good;
   reg [NWORDS-1:0] cr_bad;
-  reg [NWORDS-1:0] cr_rst;
+  reg [NWORDS-1:0] cr_reset_cal;
   reg [NWORDS*CNT_W-1:0] cr_cnt[0:LEVELS];
-  reg [NWORDS-1:0] cr_hr[0:LEVELS];
-  reg [NWORDS*CNT_W-1:0] cr_rcnt;
-  reg [NWORDS*AZD_POS_W-1:0] cr_rpos[0:LEVELS];
-  reg [NWORDS-1:0] cr_hb[0:LEVELS];
-  reg [NWORDS*AZD_POS_W-1:0] cr_bpos[0:LEVELS];
+  reg [NWORDS-1:0] cr_has_reset[0:LEVELS];
+  reg [NWORDS*CNT_W-1:0] cr_reset_cnt;
+  reg [NWORDS*AZD_POS_W-1:0] cr_reset_pos[0:LEVELS];
+  reg [NWORDS-1:0] cr_has_bad[0:LEVELS];
+  reg [NWORDS*AZD_POS_W-1:0] cr_bad_pos[0:LEVELS];
   reg [NWORDS-1:0] cr_ok;
   reg [NWORDS*CHUNK_W-1:0] cr_chunk;
   reg [NWORDS*CAL_W-1:0] cr_cal;
   reg [IDX_W-1:0] cr_idx;
-  reg cr_brk;
+  reg cr_broken;
   reg cr_end_sync;
   reg [CHUNK_W-1:0] cr_end_last;
 
@@ -73,41 +73,41 @@ module azd_fc_cal_rx (
   always @* begin
     cr_good = {NWORDS{pc_valid}} & pc_ctrl & pc_good;
     cr_bad  = {NWORDS{pc_valid}} & pc_bad;
-    for (i = 0; i < NWORDS; i = i + 1) cr_rst[i] = pc_data[i*AZD_WORD_W+AZD_CW_RSTCAL];
+    for (i = 0; i < NWORDS; i = i + 1) cr_reset_cal[i] = pc_data[i*AZD_WORD_W+AZD_CW_RSTCAL];
     for (i = 0; i < NWORDS; i = i + 1) begin
       cr_cnt[0][i*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, cr_good[i]};
-      cr_hr[0][i] = cr_good[i] & cr_rst[i];
-      cr_rpos[0][i*AZD_POS_W+:AZD_POS_W] = i[AZD_POS_W-1:0];
-      cr_hb[0][i] = cr_bad[i];
-      cr_bpos[0][i*AZD_POS_W+:AZD_POS_W] = i[AZD_POS_W-1:0];
+      cr_has_reset[0][i] = cr_good[i] & cr_reset_cal[i];
+      cr_reset_pos[0][i*AZD_POS_W+:AZD_POS_W] = i[AZD_POS_W-1:0];
+      cr_has_bad[0][i] = cr_bad[i];
+      cr_bad_pos[0][i*AZD_POS_W+:AZD_POS_W] = i[AZD_POS_W-1:0];
     end
     for (l = 0; l < LEVELS; l = l + 1) begin
       for (i = 0; i < NWORDS; i = i + 1) begin
         cr_cnt[l+1][i*CNT_W+:CNT_W] = cr_cnt[l][i*CNT_W+:CNT_W];
-        cr_hr[l+1][i] = cr_hr[l][i];
-        cr_rpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_rpos[l][i*AZD_POS_W+:AZD_POS_W];
-        cr_hb[l+1][i] = cr_hb[l][i];
-        cr_bpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_bpos[l][i*AZD_POS_W+:AZD_POS_W];
+        cr_has_reset[l+1][i] = cr_has_reset[l][i];
+        cr_reset_pos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_reset_pos[l][i*AZD_POS_W+:AZD_POS_W];
+        cr_has_bad[l+1][i] = cr_has_bad[l][i];
+        cr_bad_pos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_bad_pos[l][i*AZD_POS_W+:AZD_POS_W];
         if (i >= (1 << l)) begin
           cr_cnt[l+1][i*CNT_W+:CNT_W] = cr_cnt[l][i*CNT_W+:CNT_W] +
               cr_cnt[l][(i-(1<<l))*CNT_W+:CNT_W];
-          if (!cr_hr[l][i]) begin
-            cr_hr[l+1][i] = cr_hr[l][i-(1<<l)];
-            cr_rpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_rpos[l][(i-(1<<l))*AZD_POS_W+:AZD_POS_W];
+          if (!cr_has_reset[l][i]) begin
+            cr_has_reset[l+1][i] = cr_has_reset[l][i-(1<<l)];
+            cr_reset_pos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_reset_pos[l][(i-(1<<l))*AZD_POS_W+:AZD_POS_W];
           end
-          if (!cr_hb[l][i]) begin
-            cr_hb[l+1][i] = cr_hb[l][i-(1<<l)];
-            cr_bpos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_bpos[l][(i-(1<<l))*AZD_POS_W+:AZD_POS_W];
+          if (!cr_has_bad[l][i]) begin
+            cr_has_bad[l+1][i] = cr_has_bad[l][i-(1<<l)];
+            cr_bad_pos[l+1][i*AZD_POS_W+:AZD_POS_W] = cr_bad_pos[l][(i-(1<<l))*AZD_POS_W+:AZD_POS_W];
           end
         end
       end
     end
     // good words up to and including the latest reset word
     for (i = 0; i < NWORDS; i = i + 1) begin
-      cr_rcnt[i*CNT_W+:CNT_W] = {CNT_W{1'b0}};
+      cr_reset_cnt[i*CNT_W+:CNT_W] = {CNT_W{1'b0}};
       for (j = 0; j < NWORDS; j = j + 1) begin
-        if (cr_rpos[LEVELS][i*AZD_POS_W+:AZD_POS_W] == j[AZD_POS_W-1:0])
-          cr_rcnt[i*CNT_W+:CNT_W] = cr_rcnt[i*CNT_W+:CNT_W] | cr_cnt[LEVELS][j*CNT_W+:CNT_W];
+        if (cr_reset_pos[LEVELS][i*AZD_POS_W+:AZD_POS_W] == j[AZD_POS_W-1:0])
+          cr_reset_cnt[i*CNT_W+:CNT_W] = cr_reset_cnt[i*CNT_W+:CNT_W] | cr_cnt[LEVELS][j*CNT_W+:CNT_W];
       end
     end
   end
@@ -117,21 +117,21 @@ module azd_fc_cal_rx (
     cr_ok = {NWORDS{1'b0}};
     cr_chunk = {(NWORDS * CHUNK_W) {1'b0}};
     cr_idx = {IDX_W{1'b0}};
-    cr_brk = 1'b0;
+    cr_broken = 1'b0;
     for (i = 0; i < NWORDS; i = i + 1) begin
-      if (cr_hr[LEVELS][i]) begin
-        cr_idx = {1'b0, cr_cnt[LEVELS][i*CNT_W+:CNT_W]} - {1'b0, cr_rcnt[i*CNT_W+:CNT_W]};
-        cr_brk = cr_hb[LEVELS][i] &&
-            (cr_bpos[LEVELS][i*AZD_POS_W+:AZD_POS_W] > cr_rpos[LEVELS][i*AZD_POS_W+:AZD_POS_W]);
+      if (cr_has_reset[LEVELS][i]) begin
+        cr_idx = {1'b0, cr_cnt[LEVELS][i*CNT_W+:CNT_W]} - {1'b0, cr_reset_cnt[i*CNT_W+:CNT_W]};
+        cr_broken = cr_has_bad[LEVELS][i] &&
+            (cr_bad_pos[LEVELS][i*AZD_POS_W+:AZD_POS_W] > cr_reset_pos[LEVELS][i*AZD_POS_W+:AZD_POS_W]);
       end else begin
         cr_idx = {{(IDX_W - CHUNK_W) {1'b0}}, cr_last} + {1'b0, cr_cnt[LEVELS][i*CNT_W+:CNT_W]};
-        cr_brk = cr_hb[LEVELS][i] || !cr_sync;
+        cr_broken = cr_has_bad[LEVELS][i] || !cr_sync;
       end
       cr_chunk[i*CHUNK_W+:CHUNK_W] = cr_idx[CHUNK_W-1:0];
-      cr_ok[i] = cr_good[i] && !cr_brk && (cr_idx <= LAST_CHUNK);
+      cr_ok[i] = cr_good[i] && !cr_broken && (cr_idx <= LAST_CHUNK);
       cr_cal[i*CAL_W+:CAL_W] = pc_data[i*AZD_WORD_W+AZD_CW_CAL_LO+:CAL_W];
     end
-    cr_end_sync = !cr_brk && (cr_idx <= LAST_CHUNK);
+    cr_end_sync = !cr_broken && (cr_idx <= LAST_CHUNK);
     cr_end_last = cr_idx[CHUNK_W-1:0];
   end
 
