@@ -91,16 +91,16 @@ module azd_rx_egress (
   reg eg_cp;
   reg eg_norow;
   wire [ROW_W-1:0] eg_rn_q;
-  wire [ROW_W-1:0] eg_effn;
+  wire [ROW_W-1:0] eg_next_row_eff;
   wire eg_adv;
   wire eg_issue;
   wire eg_null;
   wire eg_last;
   wire eg_fin;
-  wire eg_uses_n;
+  wire eg_uses_next;
   wire eg_emit;
-  wire [AZD_POS_W:0] eg_w;
-  wire [3:0] eg_lb;
+  wire [AZD_POS_W:0] eg_words;
+  wire [3:0] eg_last_bytes;
   wire [KCNT_W-1:0] eg_kcnt;
   wire eg_load;
 
@@ -118,46 +118,46 @@ module azd_rx_egress (
   reg eg_d2_user;
   reg [LCH_W-1:0] eg_d2_dest;
   reg [AZD_BEAT_W-1:0] eg_d2_data;
-  reg [AZD_BEAT_W-1:0] eg_rot1;
-  reg [AZD_BEAT_W-1:0] eg_rot2;
+  reg [AZD_BEAT_W-1:0] eg_coarse_data;
+  reg [AZD_BEAT_W-1:0] eg_fine_data;
   reg [AZD_AXIS_KEEP_W-1:0] eg_keep;
   reg [AZD_POS_W-1:0] eg_off;
-  reg [AZD_POS_W-1:0] eg_ix1;
-  reg [AZD_POS_W-1:0] eg_ix2;
+  reg [AZD_POS_W-1:0] eg_coarse_idx;
+  reg [AZD_POS_W-1:0] eg_fine_idx;
 
   integer i;
 
   assign eg_adv = ~(m_axis_tvalid & ~m_axis_tready);
-  assign eg_effn = eg_n_ram ? eg_rn_q : eg_nrow;
+  assign eg_next_row_eff = eg_n_ram ? eg_rn_q : eg_nrow;
 
   assign eg_issue = eg_act & eg_adv;
   assign eg_null = eg_cp | (eg_rem == {NW_W{1'b0}});
   assign eg_last = (eg_rem <= AZD_BEAT_WORDS[NW_W-1:0]);
   assign eg_fin = eg_cp ? eg_norow : eg_last;
-  assign eg_uses_n = ({1'b0, eg_rem} + {{(NW_W - AZD_POS_W + 1) {1'b0}}, eg_bank}) >
+  assign eg_uses_next = ({1'b0, eg_rem} + {{(NW_W - AZD_POS_W + 1) {1'b0}}, eg_bank}) >
       AZD_BEAT_WORDS[NW_W:0];
-  assign eg_w = eg_last ? eg_rem[AZD_POS_W:0] : AZD_BEAT_WORDS[AZD_POS_W:0];
+  assign eg_words = eg_last ? eg_rem[AZD_POS_W:0] : AZD_BEAT_WORDS[AZD_POS_W:0];
   // an empty burst without EOP only closes its row reference
   assign eg_emit = eg_cp | ~eg_null | eg_eop;
-  assign eg_lb = (eg_bytes == 3'd0) ? 4'd8 : {1'b0, eg_bytes};
+  assign eg_last_bytes = (eg_bytes == 3'd0) ? 4'd8 : {1'b0, eg_bytes};
   assign eg_kcnt = eg_null ? {KCNT_W{1'b0}} :
-      (eg_eop && eg_last) ? {eg_w - 1'b1, 3'b000} + {4'b0000, eg_lb} : {eg_w, 3'b000};
+      (eg_eop && eg_last) ? {eg_words - 1'b1, 3'b000} + {4'b0000, eg_last_bytes} : {eg_words, 3'b000};
 
   assign eg_load = bf_v & eg_adv & (~eg_act | eg_fin);
   assign bf_pop = eg_load;
 
   assign eg_dec_a_v = eg_issue & ~eg_cp;
   assign eg_dec_a_row = eg_row;
-  assign eg_dec_b_v = eg_issue & ~eg_null & eg_uses_n & eg_last;
-  assign eg_dec_b_row = eg_effn;
+  assign eg_dec_b_v = eg_issue & ~eg_null & eg_uses_next & eg_last;
+  assign eg_dec_b_row = eg_next_row_eff;
   assign eg_dec_ch = eg_ch;
 
   // bank reads: banks from the start bank up take the current row, the rest the next
   always @* begin
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
       eg_off = i[AZD_POS_W-1:0] - eg_bank;
-      eg_rd_en[i] = eg_issue & ~eg_null & ({1'b0, eg_off} < eg_w);
-      eg_rd_addr[i*ROW_W+:ROW_W] = (i[AZD_POS_W-1:0] >= eg_bank) ? eg_row : eg_effn;
+      eg_rd_en[i] = eg_issue & ~eg_null & ({1'b0, eg_off} < eg_words);
+      eg_rd_addr[i*ROW_W+:ROW_W] = (i[AZD_POS_W-1:0] >= eg_bank) ? eg_row : eg_next_row_eff;
     end
   end
 
@@ -171,7 +171,7 @@ module azd_rx_egress (
       .wr_addr(rn_addr),
       .wr_data(rn_data),
       .rd_en  (eg_issue & ~eg_null & ~eg_last),
-      .rd_addr(eg_effn),
+      .rd_addr(eg_next_row_eff),
       .rd_data(eg_rn_q)
   );
 
@@ -210,7 +210,7 @@ module azd_rx_egress (
       end else if (eg_last) begin
         eg_act <= 1'b0;
       end else begin
-        eg_row   <= eg_effn;
+        eg_row   <= eg_next_row_eff;
         eg_n_ram <= 1'b1;
         eg_rem   <= eg_rem - AZD_BEAT_WORDS[NW_W-1:0];
       end
@@ -251,10 +251,10 @@ module azd_rx_egress (
   // rotate so that the first word of the transfer lands in lane 0
   always @* begin
     for (i = 0; i < AZD_BEAT_WORDS; i = i + 1) begin
-      eg_ix1 = i[AZD_POS_W-1:0] + {eg_d1_rot[3:2], 2'b00};
-      eg_ix2 = i[AZD_POS_W-1:0] + {2'b00, eg_d2_rot};
-      eg_rot1[i*AZD_WORD_W+:AZD_WORD_W] = eg_rd_data[eg_ix1*AZD_WORD_W+:AZD_WORD_W];
-      eg_rot2[i*AZD_WORD_W+:AZD_WORD_W] = eg_d2_data[eg_ix2*AZD_WORD_W+:AZD_WORD_W];
+      eg_coarse_idx = i[AZD_POS_W-1:0] + {eg_d1_rot[3:2], 2'b00};
+      eg_fine_idx = i[AZD_POS_W-1:0] + {2'b00, eg_d2_rot};
+      eg_coarse_data[i*AZD_WORD_W+:AZD_WORD_W] = eg_rd_data[eg_coarse_idx*AZD_WORD_W+:AZD_WORD_W];
+      eg_fine_data[i*AZD_WORD_W+:AZD_WORD_W] = eg_d2_data[eg_fine_idx*AZD_WORD_W+:AZD_WORD_W];
     end
     for (i = 0; i < AZD_AXIS_KEEP_W; i = i + 1) begin
       eg_keep[i] = (i < eg_d2_kcnt);
@@ -263,7 +263,7 @@ module azd_rx_egress (
 
   // the data registers are qualified by the valid bits
   always @(posedge clk) begin
-    if (eg_adv) eg_d2_data <= eg_rot1;
+    if (eg_adv) eg_d2_data <= eg_coarse_data;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -279,7 +279,7 @@ module azd_rx_egress (
     end else begin
       if (eg_adv) begin
         m_axis_tvalid <= eg_d2_v;
-        m_axis_tdata  <= eg_rot2;
+        m_axis_tdata  <= eg_fine_data;
         m_axis_tkeep  <= eg_keep;
         m_axis_tlast  <= eg_d2_last;
         m_axis_tdest  <= eg_d2_dest;
