@@ -14,6 +14,8 @@ logic [AZD_SEQ_W-1:0] tx_acked[2];
 logic [AZD_SEQ_W-1:0] tx_next[2];
 logic [AZD_POOL_ROW_W:0] pool_xoff[2];
 logic [7:0] unack_limit[2];
+// the retry transmitter would send a new beat but its window of unacknowledged beats is full
+logic window_full[2];
 // the C2C file list sets the define, since Verilator resolves hierarchical names in unbuilt branches too
 `ifdef AZD_TB_C2C
 `include "azd_tb_paths_c2c.svh"

@@ -26,3 +26,12 @@ assign tx_next[0] = side_a.u_dut.u_core.g_retry.u_retry_tx.rt_ns;
 assign tx_next[1] = side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ns;
 assign unack_limit[0] = side_a.u_dut.u_core.reg_unack_limit;
 assign unack_limit[1] = side_b.u_dut.u_core.reg_unack_limit;
+
+// window stall, taken from the retry transmitter's own plan: the link is up and synced, no link beat,
+// REPLAY_START or replayed beat is planned, and the next new beat would exceed the limit
+assign window_full[0] = side_a.u_dut.u_core.g_retry.u_retry_tx.lm_link_up && side_a.u_dut.u_core.g_retry.u_retry_tx.rt_synced_nx &&
+    !side_a.u_dut.u_core.g_retry.u_retry_tx.rt_link_pend_nx && !side_a.u_dut.u_core.g_retry.u_retry_tx.rt_start_pend_nx && !side_a.u_dut.u_core.g_retry.u_retry_tx.rt_replay_nx &&
+    AZD_SEQ_W'(side_a.u_dut.u_core.g_retry.u_retry_tx.rt_ns_next - side_a.u_dut.u_core.g_retry.u_retry_tx.rt_ack_new) >= side_a.u_dut.u_core.g_retry.u_retry_tx.rt_limit;
+assign window_full[1] = side_b.u_dut.u_core.g_retry.u_retry_tx.lm_link_up && side_b.u_dut.u_core.g_retry.u_retry_tx.rt_synced_nx &&
+    !side_b.u_dut.u_core.g_retry.u_retry_tx.rt_link_pend_nx && !side_b.u_dut.u_core.g_retry.u_retry_tx.rt_start_pend_nx && !side_b.u_dut.u_core.g_retry.u_retry_tx.rt_replay_nx &&
+    AZD_SEQ_W'(side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ns_next - side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ack_new) >= side_b.u_dut.u_core.g_retry.u_retry_tx.rt_limit;

@@ -912,6 +912,8 @@ initial begin
           "top_fc_loop"
       ) || selected(
           "top_pkt_counters"
+      ) || selected(
+          "top_ack_window"
       ) || axi_test_selected() || fault_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end

@@ -208,6 +208,161 @@ endtask
 
 initial if (selected("top_fc_loop")) test_fc_loop();
 
+// acknowledge round trip of every new beat, from its first send to its acknowledge taken by the
+// transmitter, in cycles and in beats numbered meanwhile, and the cycles in which a full window
+// holds the transmitter
+longint unsigned ack_sent_at[2][256];
+longint unsigned ack_sent_count[2][256];
+bit ack_sent_valid[2][256];
+longint unsigned ack_numbered[2];
+int ack_round_cycles[2];
+int ack_round_beats[2];
+int ack_unacked_max[2];
+int ack_window_stalls[2];
+longint unsigned ack_window_first[2];
+logic [AZD_SEQ_W-1:0] ack_acked_q[2];
+bit ack_timing_on = 0;
+
+always @(posedge clk) begin
+  if (ack_timing_on)
+    for (int s = 0; s < 2; s++) begin
+      if (beat_numbered[s] && beat_seq[s] == AZD_SEQ_W'(tx_next[s] - 1'b1) &&
+          !ack_sent_valid[s][beat_seq[s]]) begin
+        ack_sent_at[s][beat_seq[s]] = cycle;
+        ack_sent_count[s][beat_seq[s]] = ack_numbered[s];
+        ack_sent_valid[s][beat_seq[s]] = 1;
+        ack_numbered[s]++;
+      end
+      for (logic [AZD_SEQ_W-1:0] n = ack_acked_q[s]; n != tx_acked[s]; n++) begin
+        if (ack_sent_valid[s][n]) begin
+          if (int'(cycle - ack_sent_at[s][n]) > ack_round_cycles[s])
+            ack_round_cycles[s] = int'(cycle - ack_sent_at[s][n]);
+          if (int'(ack_numbered[s] - ack_sent_count[s][n]) > ack_round_beats[s])
+            ack_round_beats[s] = int'(ack_numbered[s] - ack_sent_count[s][n]);
+        end
+        ack_sent_valid[s][n] = 0;
+      end
+      ack_acked_q[s] = tx_acked[s];
+      if (int'(AZD_SEQ_W'(tx_next[s] - tx_acked[s])) > ack_unacked_max[s])
+        ack_unacked_max[s] = int'(AZD_SEQ_W'(tx_next[s] - tx_acked[s]));
+      if (window_full[s]) begin
+        if (ack_window_stalls[s] == 0) ack_window_first[s] = cycle;
+        ack_window_stalls[s]++;
+      end
+    end
+end
+
+// both sides send long bursts on every channel with 32 blocks of skew both ways; +map8 runs both
+// directions on the 8-lane map, +retimer adds skip words on every lane up to the model's four
+// blocks, +reverse puts random errors on the b-to-a lanes so that side b replays while side a is
+// measured, and +unack sets RETRY.UNACK_LIMIT before link-up
+task automatic test_ack_window();
+  bit map8;
+  bit retimer;
+  bit reverse;
+  int unack;
+  int low;
+  int high;
+  int window;
+  int skew_ba;
+  bit [31:0] count;
+  bit [31:0] replays[2];
+  longint unsigned start;
+  map8 = $test$plusargs("map8");
+  retimer = $test$plusargs("retimer");
+  reverse = $test$plusargs("reverse");
+  if (!$value$plusargs("ack_low=%d", low)) low = 1518;
+  if (!$value$plusargs("ack_high=%d", high)) high = 1518;
+  if (!$value$plusargs("ack_cycles=%d", window)) window = 40000;
+
+  // the skewed lanes stay in the lowest eight, which the 8-lane map keeps
+  skew_ba = map8 ? 5 : 11;
+  for (int l = 0; l < Lanes; l++) begin
+    phy_ab.set_skew(l, l == 3 ? AZD_DESKEW_MAX_SKEW : 0);
+    phy_ba.set_skew(l, l == skew_ba ? AZD_DESKEW_MAX_SKEW : 0);
+  end
+  if (map8) begin
+    error_free = 0;
+    phy_ab.stick(12, 0);
+    phy_ba.stick(14, 1);
+  end
+  if (retimer) begin
+    phy_ab.retimer_all(1, 1000, 0);
+    phy_ba.retimer_all(1, 1000, 0);
+  end
+  if (reverse) error_free = 0;
+  power_on();
+  if ($value$plusargs("unack=%d", unack))
+    for (int s = 0; s < 2; s++) begin
+      reg_write(s, AZD_REG_CTRL, CtrlDefault & ~(1 << AZD_CTRL_LINK_EN));
+      reg_write(s, AZD_REG_RETRY, 32'(unack));
+      reg_write(s, AZD_REG_CTRL, CtrlDefault);
+    end
+  link_up(60 * mf_len + 20000);
+  if (map8)
+    for (int s = 0; s < 2; s++) begin
+      reg_read(s, AZD_REG_LINK_STATUS, count);
+      if (!count[5]) fail_now($sformatf("side %0d does not receive on the 8-lane map", s));
+    end
+  for (int s = 0; s < 2; s++) counter_read(s, AZD_CNT_REPLAY, replays[s]);
+
+  feeder_stop = 0;
+  fork
+    feed(0, low, high, 0, '0, 4);
+    feed(1, low, high, 0, '0, 4);
+  join_none
+
+  // the retimers reach their four blocks within four metaframes of the link coming up
+  repeat (4 * mf_len) @(posedge clk);
+  if (reverse) phy_ba.set_error_rate_all(2e-6);
+  for (int s = 0; s < 2; s++) begin
+    for (int n = 0; n < 256; n++) ack_sent_valid[s][n] = 0;
+    ack_numbered[s] = 0;
+    ack_round_cycles[s] = 0;
+    ack_round_beats[s] = 0;
+    ack_unacked_max[s] = 0;
+    ack_window_stalls[s] = 0;
+    ack_acked_q[s] = tx_acked[s];
+  end
+  ack_timing_on = 1;
+  start = cycle;
+  repeat (window) @(posedge clk);
+  ack_timing_on = 0;
+  phy_ba.set_error_rate_all(0.0);
+  feeder_stop = 1;
+
+  for (int s = 0; s < 2; s++)
+    $display(
+        "FIGURE acknowledge round trip of side %s: at most %0d cycles and %0d beats numbered from a beat's first send to its acknowledge, at most %0d beats unacknowledged, %0d cycles held by a full window of %0d, %0d beats numbered in %0d cycles, %s%s%s, measured by make %s (%s)",
+        s == 0 ? "a" : "b", ack_round_cycles[s], ack_round_beats[s], ack_unacked_max[s],
+        ack_window_stalls[s], unack_limit[s], ack_numbered[s], cycle - start,
+        map8 ? "8-lane map" : "16-lane map", retimer ? ", retimers four blocks long" : "",
+        reverse ? ", random errors b to a" : "", make_target, test_name);
+  if (reverse && phy_ba.total_flips() == 0) fail_now("no errors injected b to a");
+  for (int s = 0; s < 2; s++) begin
+    if (ack_numbered[s] < 64'(window / 4))
+      fail_now($sformatf("side %0d numbered only %0d beats", s, ack_numbered[s]));
+    counter_read(s, AZD_CNT_REPLAY, count);
+    // side a is judged in every case, side b only while its own lanes are error-free
+    if (reverse && s == 1) continue;
+    if (count != replays[s])
+      fail_now($sformatf("side %0d replayed %0d times on an error-free link", s, count - replays[s]));
+    if (ack_window_stalls[s] != 0 && !reverse)
+      check_fail($sformatf(
+                 "side %0d held by a full window of %0d beats for %0d cycles from cycle %0d on an error-free link",
+                 s,
+                 unack_limit[s],
+                 ack_window_stalls[s],
+                 ack_window_first[s]
+                 ));
+  end
+
+  drain(400000);
+  finish_test();
+endtask
+
+initial if (selected("top_ack_window")) test_ack_window();
+
 // packet counters 19 to 21 against the reference model, with packets ending on both ports of a side
 // in one cycle
 longint unsigned both_ports_rx[2];
