@@ -242,9 +242,11 @@ top_interleave_reset     the far side is reset while its         each read open 
                          RREADY low from the reset on            completer finishes its reads
 top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
                          wait in both transmit queues and one    that was not on the link before
-                         has just been sent, at a time that      the failure executes, each memory
-                         varies with the seed, then recover      equal to the model byte for byte,
-                                                                 doorbells once and in order
+                         has just been sent, at a time that      the failure executes, none
+                         varies with the seed, then recover      executes after the link is up
+                                                                 again, each memory equal to the
+                                                                 model byte for byte, doorbells
+                                                                 once and in order
 top_far_fail_axi         nine lanes stick into one side only,    the other side raises LINK_FAIL
                          then heal, either side                  within two metaframes and ends its
                                                                  open transactions with SLVERR, one
@@ -254,6 +256,31 @@ top_far_fail_axi         nine lanes stick into one side only,    the other side 
                                                                  executed that was not on the link
                                                                  before the failure, exact traffic
                                                                  after healing
+top_link_fail_return     nine lanes stick each way while each    every transaction accepted after
+                         completer holds requests not yet        the return answered, each memory
+                         issued and both tunnel transmit queues  equal to the model byte for byte,
+                         of each side hold work under packet     no request answered SLVERR issued
+                         load, then the lanes return             or written after the return
+top_one_way_fail         nine lanes stick into one side only,    every transaction outstanding at
+                         either side, with transactions of up    the first LINK_FAIL on either side
+                         to 16 beats and masters always ready,   ended within eight metaframes
+                         then heal                               (reported as a figure), no request
+                                                                 answered SLVERR executed after the
+                                                                 return or when not on the link
+                                                                 before the failure, exact traffic
+                                                                 after healing
+top_epoch_wrap           one side reset eight times with tunnel  epochs 1 to 7, 0 and 1 in
+                         traffic both ways and retrained once    LINK_STATUS of both sides, the
+                         on request, a read of its first epoch   retrain keeps the epoch, the new
+                         held at the far memory throughout,      read returns its own data, eight
+                         then a read of the same ID in the       peer resets counted
+                         wrapped epoch
+top_link_fail_random     random tunnel traffic, packets and      every transaction ends once as the
+                         doorbells with three failures at        model allows, OKAY data and each
+                         random times, both ways or into one     memory exact, no request answered
+                         side, four seeds                        SLVERR executed after the return
+                                                                 or when not on the link before the
+                                                                 failure
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle

@@ -912,7 +912,7 @@ initial begin
           "top_fc_loop"
       ) || selected(
           "top_pkt_counters"
-      ) || axi_test_selected() || fault_selected()))
+      ) || axi_test_selected() || fault_selected() || fence_test_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
@@ -989,3 +989,4 @@ initial begin
 end
 
 `include "azd_tb_tests_axi.svh"
+`include "azd_tb_tests_fence.svh"

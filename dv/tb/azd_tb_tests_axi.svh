@@ -1130,7 +1130,8 @@ endfunction
 // what each completer executed of the requests its requester answered with SLVERR. Such a request may be
 // issued, and a write may write its first beats as sent, only if the completer had received it before the
 // event, and never ahead of a request received later, which the completer order check of the reference
-// model covers. Each such write leaves the far memory exactly as the completer wrote it. Writes in flight
+// model covers. Each such write leaves the far memory exactly as the completer wrote it, which is unchanged
+// in the regions the memory answers with DECERR or SLVERR. Writes in flight
 // never overlap another transaction in flight, so the reference memory takes the written beats of an
 // answered write once it is answered, and those that follow as they are written.
 bit exec_check = 0;
@@ -1172,7 +1173,7 @@ function automatic void exec_issue(int dir, azd_axi_txn sent, int beat, bit [AZD
   end
   exec_events.push_back('{dir, sent, beat, at});
   if (exec_resolved.exists(sent.tag)) begin
-    if (answered != '1) begin
+    if (answered != '1 && !(axi_memory_resp(sent) inside {AxiDecErr, AxiSlvErr})) begin
       axi_beat_lanes(sent, beat, base, lo, hi);
       for (int i = lo; i <= hi; i++) if (strb[i]) refm.far_memory[dir][base+i] = data[8*i+:8];
     end
@@ -1185,7 +1186,7 @@ function automatic void exec_resolve(int dir, azd_axi_txn t);
   int hi;
   if (slverr_of(dir, t.tag) != '1) begin
     exec_slverr_writes[dir]++;
-    if (exec_beats.exists(t.tag)) begin
+    if (exec_beats.exists(t.tag) && !(axi_memory_resp(t) inside {AxiDecErr, AxiSlvErr})) begin
       exec_slverr_applied[dir]++;
       foreach (exec_beats[t.tag][k]) begin
         axi_beat_lanes(t, exec_beats[t.tag][k].beat, base, lo, hi);
@@ -1849,7 +1850,8 @@ endfunction
 // long writes both ways into slow far memories, so that writes wait in the transmit queues and travel in
 // the replay buffers, when nine lanes stick in each direction at a time that varies with the seed. Every
 // transaction ended with SLVERR by the failure is followed at the far memory. One that had not been sent
-// on the link before the failure never executes, and the rest execute at most once.
+// on the link before the failure never executes, and none executes after the link is up again. The
+// random traffic runs until the set-up is reached, and stops before the lanes return.
 task automatic test_link_fail_exec();
   int lanes[$];
   bit found;
@@ -1857,7 +1859,7 @@ task automatic test_link_fail_exec();
   longint unsigned queued[2];
   longint unsigned unissued[2];
   longint unsigned fail_at;
-  longint unsigned created_before[2];
+  longint unsigned setup_cycles[2];
   power_on();
   axi_backpressure(0, 200);
   axi_backpressure(1, 200);
@@ -1883,12 +1885,8 @@ task automatic test_link_fail_exec();
   side_b.axi_slave.ready_permille = 200;
   side_a.axi_master.max_beats = 64;
   side_b.axi_master.max_beats = 64;
-  created_before[0] = side_a.axi_master.created;
-  created_before[1] = side_b.axi_master.created;
-  fork
-    axi_random(0, 80, 800);
-    axi_random(1, 80, 800);
-  join_none
+  fence_traffic_mix(800, 800);
+  fence_traffic_start();
   start = cycle;
   while (master_in_flight(0) < 8 || master_in_flight(1) < 8) begin
     if (cycle - start > 100000) fail_now("tunnel traffic never built up");
@@ -1896,8 +1894,14 @@ task automatic test_link_fail_exec();
   end
   repeat ($urandom_range(4000)) @(posedge clk);
   start = cycle;
+  setup_cycles[0] = 0;
+  setup_cycles[1] = 0;
   while (!writes_queued_and_sent(0) || !writes_queued_and_sent(1)) begin
-    if (cycle - start > 100000) fail_now("never a write queued and a write just sent on both sides");
+    if (writes_queued_and_sent(0)) setup_cycles[0]++;
+    if (writes_queued_and_sent(1)) setup_cycles[1]++;
+    if (cycle - start > 100000)
+      fail_now($sformatf("never a write queued and a write just sent on both sides, cycles with it on side a %0d, on side b %0d",
+                         setup_cycles[0], setup_cycles[1]));
     @(posedge clk);
   end
 
@@ -1928,11 +1932,8 @@ task automatic test_link_fail_exec();
   $display("LINK_FAIL on both sides at cycle %0d", cycle);
   side_a.axi_slave.ready_permille = 800;
   side_b.axi_slave.ready_permille = 800;
-  start = cycle;
-  while (side_a.axi_master.created < created_before[0] + 80 || side_b.axi_master.created < created_before[1] + 80) begin
-    if (cycle - start > 200000) fail_now("random traffic never finished during the failure");
-    @(posedge clk);
-  end
+  repeat (4 * metaframe_cycles()) @(posedge clk);
+  fence_traffic_hold(1);
   axi_wait_idle(100000);
   fork
     axi_random(0, 30, 500);
@@ -1968,8 +1969,9 @@ task automatic test_link_fail_exec();
   drain(200000);
   memory_idle_check(0);
   memory_idle_check(1);
+  fence_traffic_end();
   axi_memory_check();
-  exec_final(1);
+  exec_final(0);
   exec_unsent_check(fail_at, fail_at);
   exec_summary(0);
   exec_summary(1);
