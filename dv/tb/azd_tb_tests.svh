@@ -916,7 +916,7 @@ initial begin
       ) || selected(
           "top_ack_window"
       ) || axi_test_selected() || fault_selected() || counters_selected() ||
-          review_selected()))
+          review_selected() || fence_test_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
@@ -993,3 +993,4 @@ initial begin
 end
 
 `include "azd_tb_tests_axi.svh"
+`include "azd_tb_tests_fence.svh"
