@@ -253,3 +253,16 @@ A covering test marked as not yet written is in the plan of
        their data sits in register-file macros.
      - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
        top_rate_64, top_three_commits
+   * - D10
+     - A read of the requester is cut by a reset of the far side while
+       RREADY is low and the output queue of ``s_axi`` holds two beats of
+       interleaved reads. The beat behind the presented one left with RRESP
+       OKAY after the new far epoch was seen, so its read's SLVERR fill began
+       one beat late.
+     - wrong response
+     - The failure takes that queued beat back and rewinds its ID's beat
+       count, so the error walk answers it with SLVERR. The beat presented
+       on ``s_axi`` stays, as AXI4 requires, and the specification names it
+       as the last live beat.
+     - axi_rsp bench (rsp_peer_reset_stall, rsp_link_fail_stall),
+       top_interleave_reset

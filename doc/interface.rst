@@ -282,6 +282,19 @@ leave in the order the requests were accepted, the beats of one read
 without a beat of another read between them, and live responses wait until
 all of them have left.
 
+A failure takes effect for the requester in the cycle in which the
+requester sees it: for a reset of the far side, the cycle in which the new
+far epoch is seen (the event that PEER_RESET counts), and for a link
+failure, the cycle in which LINK_FAIL rises. A read beat that is presented
+on ``s_axi`` in that cycle and not accepted stays on the port until it is
+accepted, as AXI4 requires, and it is the last beat of its read that can
+carry RRESP OKAY. After that cycle no beat with RRESP OKAY leaves ``s_axi``
+for a read that was outstanding at the failure. The last live beat of such
+a read is therefore the beat presented in that cycle or the last one
+accepted before it, and its SLVERR fill starts on the next beat. At most two
+write responses that were queued for ``s_axi`` when the failure took effect
+leave with the response the far side gave.
+
 At a failure, requests not yet placed in the channel 64 transmit queue are
 dropped, and a write being placed completes its packet with WSTRB zero.
 Every request carries the far epoch it was meant for and the requester's

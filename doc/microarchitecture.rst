@@ -498,6 +498,9 @@ In the cycle of a failure the following happens:
   reservation count is cleared, and on a link failure the reservations are
   kept until the stale responses are read and dropped or their requests are
   dropped unsent;
+* a read beat queued behind the one presented on ``s_axi`` is taken back
+  and the beat count of its ID is rewound to that beat, so no live beat is
+  presented after the failure and the walk answers that beat with SLVERR;
 * the error walk is started at the oldest ring entry.
 
 The walk waits until the output queues are empty and then visits the ring

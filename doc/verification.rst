@@ -237,9 +237,14 @@ top_peer_reset_resp      a side is reset while long reads are    no hang, new re
                          in flight both ways and read data is    get their own data, no response
                          taken slowly                            exceeds the words its tag reserved
 top_interleave_reset     the far side is reset while its         each read open at the reset keeps
-                         memory interleaves the read data of     the beats it returned and ends
-                         several IDs and the requester holds     with SLVERR fill, the surviving
-                         RREADY low from the reset on            completer finishes its reads
+                         memory interleaves the read data of     the beats it returned and the
+                         several IDs and the requester holds     beat then presented on s_axi, and
+                         RREADY low from before the reset on     ends with SLVERR fill, the
+                         (both sides were wrong at first: the    surviving completer finishes its
+                         test wanted the presented beat          reads
+                         replaced, which AXI4 forbids, and the
+                         requester sent the beat queued behind
+                         it with RRESP OKAY)
 top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
                          wait in both transmit queues and one    that was not on the link before
                          has just been sent, at a time that      the failure executes, each memory

@@ -36,6 +36,9 @@ package azd_ref_pkg;
     bit [AZD_AXI_STRB_W-1:0] strb[$];
     bit slverr_allowed;
     bit slverr_required;
+    // beats still allowed the memory's response after the event took effect: the read beat that was
+    // then presented on s_axi, which AXI4 does not let the requester take back
+    int live_left;
     bit never_sent;
     bit lossable;
     bit abandoned;
@@ -654,6 +657,11 @@ package azd_ref_pkg;
       if (axi_active[dir][i].slverr_allowed) axi_active[dir][i].slverr_required = 1;
     endfunction
 
+    // the read beat of t that was presented on s_axi when the event took effect may still leave live
+    function void axi_event_presented(azd_axi_txn t);
+      t.live_left = 1;
+    endfunction
+
     function void axi_event_end(int dir);
       axi_event_open[dir] = 0;
       axi_event_effective[dir] = 0;
@@ -696,11 +704,14 @@ package azd_ref_pkg;
 
     // a response beat on s_axi, checked against the memory's answer or the SLVERR the events allow
     function bit axi_resp_ok(azd_axi_txn t, bit [1:0] resp, string where);
+      bit live_allowed;
+      live_allowed = t.live_left > 0;
+      if (live_allowed) t.live_left--;
       if (resp == AxiSlvErr && t.slverr_allowed) begin
         if (t.done_beats == 0 && axi_memory_resp(t) != AxiSlvErr) axi_slverr[t.dir]++;
         return 1;
       end
-      if (t.slverr_required) begin
+      if (t.slverr_required && !live_allowed) begin
         fail($sformatf(
              "dir %0d %s: %s %0d after the event took effect, expected SLVERR",
              t.dir,

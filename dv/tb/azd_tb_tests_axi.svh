@@ -1627,11 +1627,14 @@ endfunction
 
 // long reads of sixteen IDs from requester r, interleaved by the far memory, are cut by a reset of the far
 // side while several are half returned at the memory and at least one at the requester. The requester
-// takes no read data from the reset until the link is up again, so each read must keep exactly the beats
-// it had returned and complete with SLVERR fill, per ID. The surviving completer finishes on m_axi the
-// interleaved reads it issued for the reset requester.
+// takes no read data from before the reset until the link is up again, so each read must keep exactly
+// the beats it had returned, and the beat then presented on s_axi, which RVALID holds, and complete with
+// SLVERR fill, per ID. The surviving completer finishes on m_axi the interleaved reads it issued for the
+// reset requester.
 task automatic test_interleave_reset();
   azd_axi_txn reads[$];
+  azd_axi_txn presented;
+  bit presented_last;
   int done_at_reset[$];
   int depth;
   int reset_side;
@@ -1719,8 +1722,26 @@ task automatic test_interleave_reset();
   if (r == 0) side_a.axi_master.rready_permille = 0;
   else side_b.axi_master.rready_permille = 0;
   repeat (2) @(posedge clk);
-  foreach (reads[i])
-  done_at_reset.push_back(reads[i].completed || reads[i].accepted_cycle == 0 ? -1 : reads[i].done_beats);
+  start = cycle;
+  while (!(r == 0 ? side_a.axi_master.rvalid : side_b.axi_master.rvalid)) begin
+    if (cycle - start > 20000) fail_now("no read beat presented on s_axi before the reset");
+    @(posedge clk);
+  end
+  if (r == 0) begin
+    presented = side_a.axi_master.r_wait[side_a.axi_master.rid][0];
+    presented_last = side_a.axi_master.rlast;
+  end else begin
+    presented = side_b.axi_master.r_wait[side_b.axi_master.rid][0];
+    presented_last = side_b.axi_master.rlast;
+  end
+
+  // beats each read keeps: -2 for a read not open, -1 for one that the presented beat completes
+  foreach (reads[i]) begin
+    int kept;
+    kept = reads[i].completed || reads[i].accepted_cycle == 0 ? -2 : reads[i].done_beats;
+    if (reads[i] == presented) kept = presented_last ? -1 : kept + 1;
+    done_at_reset.push_back(kept);
+  end
   $display("side %0d reset at cycle %0d with %0d reads open at its memory, %0d interleaved beats so far, %0d reads half returned at requester %0d",
            reset_side, cycle, memory_open_reads(reset_side),
            reset_side == 1 ? side_b.axi_slave.interleaved_beats : side_a.axi_slave.interleaved_beats,
@@ -1742,6 +1763,7 @@ task automatic test_interleave_reset();
   link_up(60 * mf_len + 30000);
   refm.close_loss_window(r);
   axi_new_epoch(r, fail_at);
+  refm.axi_event_presented(presented);
   refm.axi_event_end(r);
   repeat (200) @(posedge clk);
   side_a.axi_master.rready_permille = 800;
@@ -1753,12 +1775,13 @@ task automatic test_interleave_reset();
   filled = 0;
   foreach (reads[i]) begin
     int fill;
-    if (done_at_reset[i] < 0) continue;
+    if (done_at_reset[i] == -2) continue;
     fill = slverr_fill_beat(r, reads[i]);
     if (fill != done_at_reset[i])
       check_fail($sformatf(
                  "read id %0d of %0d beats, %0d returned at the reset: SLVERR fill from beat %0d, expected from beat %0d",
                  reads[i].id, reads[i].beats, done_at_reset[i], fill, done_at_reset[i]));
+    if (done_at_reset[i] < 0) continue;
     filled++;
     if (done_at_reset[i] > 0) cut++;
   end

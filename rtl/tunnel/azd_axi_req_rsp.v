@@ -93,6 +93,7 @@ module azd_axi_req_rsp (
 
   // output queues, two entries each, so that no pop depends on a ready input
   reg [R_W-1:0] rq_mem_q[0:1];
+  reg [LEN_W-1:0] rq_idx_q[0:1];
   reg rq_wp_q;
   reg rq_rp_q;
   reg [1:0] rq_cnt_q;
@@ -349,6 +350,11 @@ module azd_axi_req_rsp (
     end
   end
 
+  // a failure takes back the live beat queued behind the one on s_axi, which must stay, and
+  // rewinds the beat count of its ID, so that the walk answers that beat with SLVERR
+  wire rq_cut = ev_fail && (wk_state_q == WK_IDLE) && (rq_cnt_q == 2'd2);
+  wire [ID_W-1:0] rq_tail_id = rq_mem_q[~rq_rp_q][3+:ID_W];
+
   // read beat and write response sources
   wire rq_push = p_push_r || wk_push_r;
   wire [ID_W-1:0] rq_in_id = p_push_r ? p_beat_id : wk_id;
@@ -361,6 +367,8 @@ module azd_axi_req_rsp (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < IDS; i = i + 1) r_beats_q[i] <= {LEN_W{1'b0}};
+    end else if (rq_cut) begin
+      r_beats_q[rq_tail_id] <= rq_idx_q[~rq_rp_q];
     end else if (rq_push) begin
       r_beats_q[rq_in_id] <= rq_in_last ? {LEN_W{1'b0}} : r_beats_q[rq_in_id] + 1'b1;
     end
@@ -370,6 +378,8 @@ module azd_axi_req_rsp (
     if (!rst_n) begin
       rq_mem_q[0] <= {R_W{1'b0}};
       rq_mem_q[1] <= {R_W{1'b0}};
+      rq_idx_q[0] <= {LEN_W{1'b0}};
+      rq_idx_q[1] <= {LEN_W{1'b0}};
       rq_wp_q <= 1'b0;
       rq_rp_q <= 1'b0;
       rq_cnt_q <= 2'd0;
@@ -381,10 +391,11 @@ module azd_axi_req_rsp (
     end else begin
       if (rq_push) begin
         rq_mem_q[rq_wp_q] <= rq_in;
-        rq_wp_q <= ~rq_wp_q;
+        rq_idx_q[rq_wp_q] <= r_beats_q[rq_in_id];
       end
+      if (rq_push || rq_cut) rq_wp_q <= ~rq_wp_q;
       if (rs_r_hs) rq_rp_q <= ~rq_rp_q;
-      rq_cnt_q <= rq_cnt_q + {1'b0, rq_push} - {1'b0, rs_r_hs};
+      rq_cnt_q <= rq_cnt_q + {1'b0, rq_push} - {1'b0, rs_r_hs} - {1'b0, rq_cut};
       if (bq_push) begin
         bq_mem_q[bq_wp_q] <= bq_in;
         bq_wp_q <= ~bq_wp_q;

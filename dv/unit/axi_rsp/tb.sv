@@ -203,10 +203,18 @@ module tb;
     end
   endtask
 
+  // once the failure is seen, the beat then on s_axi is the last one that may be live for the
+  // transactions it failed, because RVALID cannot be taken back
+  int fail_boundary = -1;
+  bit live_left = 0;
+
   // s_axi: every beat answers the oldest open read of its ID
   always @(posedge clk) begin
+    bit allowed;
     rready <= $urandom_range(999) < ready_permille;
     bready <= $urandom_range(999) < ready_permille;
+    allowed = live_left;
+    if (rst_n && rvalid && rready && fail_boundary >= 0) live_left = 0;
     if (rst_n && rvalid && rready) begin
       if (open_r[rid].size() == 0) fail($sformatf("R of ID %0d with no open read", rid));
       else begin
@@ -222,6 +230,8 @@ module tb;
           txns[t].slverr_seen = 1;
         end else if (txns[t].slverr_seen)
           fail($sformatf("beat %0d of read %0d live after its SLVERR beats", b, t));
+        else if (txns[t].failed && t < fail_boundary && !allowed)
+          fail($sformatf("beat %0d of read %0d live, presented after the failure was seen", b, t));
         else if (rdata != beat_data(t, b) || rresp != beat_resp(t, b))
           fail($sformatf(
                "beat %0d of read %0d of ID %0d: data %h resp %0d", b, t, rid, rdata[31:0], rresp));
@@ -232,6 +242,10 @@ module tb;
           open_count--;
         end
       end
+    end
+    if (rst_n && ev_fail && fail_boundary < 0) begin
+      fail_boundary = txns.size();
+      live_left = rvalid && !rready;
     end
     if (rst_n && bvalid && bready) begin
       if (open_w[bid].size() == 0) fail($sformatf("B of ID %0d with no open write", bid));

@@ -273,10 +273,6 @@ a weakness, with its reason.
 - A side whose far side alone stays in FAIL gives no SLVERR, because the far
   FAIL is not reported to it, so its outstanding transactions wait until the
   link returns. `top_far_fail_axi` (seeds 1 to 4) is listed for it.
-- A read cut by a peer reset while the far memory interleaves read data
-  returns one OKAY beat after the reset took effect, and its SLVERR fill
-  starts one beat late (`top_interleave_reset`, seeds 1 and 2). Whether the
-  requester or the test's reset point is wrong has not been analysed.
 - Coverage in `make ci` (97.3% of lines and 98.6% of branches over every
   unit and top-level bench, 105 of 110 cover points) leaves five cover
   points of the test plan unhit, listed with their reasons in `dv/coverage_known.txt`: the counters
