@@ -318,12 +318,13 @@ module azd_tb_cover
       if (checked_valid[r])
         for (int i = 0; i < AZD_BEAT_WORDS; i++)
         if (checked_ctrl[r][i]) begin
+          // chunk_next counts the good words of a round from 1, so 5 expects chunk 0 again
           if (checked_good[r][i]) begin
             if (checked_data[r][64*i+AZD_CW_RSTCAL]) chunk_next[r] = 1;
-            else if (chunk_next[r] >= 0 && chunk_next[r] < AZD_CAL_WORDS) chunk_next[r]++;
+            else if (chunk_next[r] >= 1 && chunk_next[r] < AZD_CAL_WORDS) chunk_next[r]++;
             else chunk_next[r] = -1;
           end else if (checked_bad[r][i]) begin
-            if (chunk_next[r] >= 0 && chunk_next[r] < AZD_CAL_WORDS) chunk_lost_cov.sample(chunk_next[r]);
+            if (chunk_next[r] >= 1) chunk_lost_cov.sample(chunk_next[r] % AZD_CAL_WORDS);
             chunk_next[r] = -1;
           end
         end
