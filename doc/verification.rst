@@ -479,8 +479,11 @@ its time. It fails on a proof that fails, ends undecided or runs past 420 s.
 The replay and row pool proofs read the shipped RTL with
 ``dv/formal/include/azd_defs.vh``, which is ``rtl/include/azd_defs.vh`` with
 a beat of 4 words (a 2-bit word position), a 4-bit sequence number, a replay
-buffer of 16 beats and a pool of 8 rows. The target fails if that file
-differs from the shipped one in any other line.
+buffer of 16 beats and a pool of 8 rows. The list proof reads
+``dv/formal/lists_include/azd_defs.vh``, which has the same changes except
+for a pool of 2 rows, and also 2 channels per slice (a 1-bit TDEST). The
+target fails if either file differs from the shipped one in any other
+line.
 
 Replay environment
 ~~~~~~~~~~~~~~~~~~
@@ -576,12 +579,23 @@ completes at step 30 (task ``cover_halts``, 4 minutes, outside the target),
 so at the depth of ``replay/halts`` a retrain or freeze is checked only when
 it comes early. The progress bound is tight for the depth, since a bound of
 10 fails at step 38. It holds for traces of 40 cycles from reset, not for a
-link that has run longer. abc pdr ran on the safety properties for 23
-minutes at a 2-word beat, and task ``safety_pdr`` for 15 minutes at the
-4-word beat of the proofs (frame 17), both without a result, so every
-replay result is bounded. A k-induction of the replay properties would need
-invariants that tie the transmitter's buffer, both sequence counters and the
-two queues of the environment together, and none is written yet.
+link that has run longer.
+
+Every replay result is bounded, because no unbounded attempt has closed.
+abc pdr ran on the safety properties for 23 minutes at a 2-word beat, and
+task ``safety_pdr`` for 15 minutes at the 4-word beat of the proofs (frame
+17), both without a result. At the smallest widths that the environment
+allows (a 2-word beat, a 3-bit sequence number and a replay buffer of 8
+beats, set by hand in the include) abc pdr was stopped after 20 minutes of
+wall-clock time, about 4 minutes of it on a processor, at frame 17 without a
+result. Task ``safety_kind``, a k-induction of depth 12 without
+strengthening, passes its base case and fails its induction step on
+``a_once_one`` within a minute, from a state that 12 cycles of the
+properties do not exclude. A k-induction would need invariants that tie the tracked words in the replay
+buffer, the transmitter's FIFO, the forward queue and the commit stand-in to
+the sequence numbers they carry, and those numbers to the transmitter's
+``rt_ack`` and ``rt_ns``, the receiver's ``rr_exp`` and the commit point.
+None is written yet.
 
 Commit guard
 ~~~~~~~~~~~~
@@ -615,6 +629,71 @@ decrements in flight, that a row not owned has no count, and that the free
 rows are distinct and not owned. Task ``cover`` reaches all eight rows owned
 at once and a row given out again after a release. With the fault of mutant
 M14 in the pool, a bounded run from reset fails ``a_none_lost`` at step 6.
+
+Reassembly lists
+~~~~~~~~~~~~~~~~
+
+``dv/formal/azd_rx_lists_fv.sv`` drives ``azd_rx_lists`` from free inputs at
+2 channels and a pool of 2 rows, so that the lists share 8 entries (a row
+and a slot each). On each beat up to three append ports add entries to any
+channels, closes and ready bits are free, and a burst is taken from ``bf``
+whenever one is offered. The stand-in for the reassembly unit appends only
+entries that are on no list, each once per beat. An entry that has been
+popped and not yet taken at ``bf`` can be appended again, which the
+reassembly unit never does, so the proof covers more than the unit can
+produce. The harness keeps a reference of the lists: each entry on a list
+has its channel and its place counted from the head, and each channel its
+length. A pop in ``e1`` takes an entry off its list, and the bursts popped
+and not yet taken are kept in order.
+
+==================  ==========================================================
+Property            Statement
+==================  ==========================================================
+a_pop_pushed        every entry that a pop takes was appended to that
+                    channel, is still on its list and is its oldest
+a_out_valid,        every burst offered at ``bf`` is the oldest popped and
+a_out_close,        not yet taken, with its channel, close flag and row
+a_out_ch,
+a_out_row
+count, head, tail   the count of each list equals the number of entries
+                    appended to the channel and not yet popped. The head
+                    that the next pop of the channel reads (``ls_e2_next``
+                    while a pop of the channel is in ``e2``) and the tail
+                    are its first and last entry, so no entry is lost
+link                the link of every entry but the last of a list, read
+                    from the bank that the live-value table names, is the
+                    next entry of the same list, so an entry is on at most
+                    one list and at most once
+==================  ==========================================================
+
+The proof is a k-induction of depth 1, strengthened by assertions that the
+places of the entries of a list are distinct and below its length, that a
+pop in ``e1`` that is not a close job finds its list non-empty, that the
+burst queue leaves room for the pops in flight, and that ``e2`` and the
+queue entries hold the bursts of the reference. The bound of 8 entries on a
+list is assumed as well as implied by the append rule, so that the induction
+does not have to count entries. Task ``cover`` reaches three appends to one
+channel in one beat, back-to-back pops of one channel, a full burst queue, a
+close job taken at ``bf``, a list that holds all 8 entries and an entry
+appended again after it left. With the head update of ``e2`` changed to the
+popped entry (``ls_e2_id``) in a copy, the induction fails on the head
+assertion.
+
+The same rules run at full size in ``azd_rx_lists_chk``, bound to every
+instance in the ``reasm`` bench and both top-level benches. The checker
+keeps its own reference of the lists and checks ``a_pop_pushed``,
+``a_count``, ``a_head``, ``a_tail`` and ``a_out_valid`` and ``a_out_entry``
+as concurrent assertions. It checks a link where it is written
+(``a_link``: the predecessor is the last entry of the channel or an entry
+appended by a lower port in the same beat) and where it is read (through
+``a_head``). It also checks the append rule that the proof assumes
+(``a_append_free``, ``a_append_distinct``).
+
+At 4 rows (16 entries) and 2 channels the same induction did not finish in 4
+minutes, and at 4 channels and 2 rows in 10 minutes. At 8 rows and 4
+channels a bounded run from reset took more than two minutes for its third
+cycle, so a bounded proof at that size does not fit the target either. The lists at their shipped size (2048
+entries, 32 channels) are covered only by the checker in simulation.
 
 Results
 ~~~~~~~
@@ -650,8 +729,9 @@ These are not proved:
   the other data direction;
 * the parser, the stamp and the commit stage themselves, which are
   stand-ins;
-* the row pool at its shipped 512 rows, and the ownership rules of the
-  per-channel lists that use it (``azd_rx_lists``).
+* the row pool at its shipped 512 rows, and the per-channel lists
+  (``azd_rx_lists``) beyond 2 channels and 8 entries, and their descriptor
+  and next-row fields.
 
 The transmitter builds a link word by concatenating its fields at their
 widths, so with a 4-bit sequence number the type and sequence fields sit

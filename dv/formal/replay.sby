@@ -2,6 +2,7 @@
 safety
 halts
 safety_pdr
+safety_kind
 progress
 cover
 cover_halts
@@ -12,6 +13,8 @@ safety: depth 25
 halts: mode bmc
 halts: depth 24
 safety_pdr: mode prove
+safety_kind: mode prove
+safety_kind: depth 12
 progress: mode bmc
 progress: depth 40
 cover: mode cover
@@ -23,6 +26,7 @@ cover_halts: depth 32
 safety: smtbmc bitwuzla
 halts: smtbmc bitwuzla
 safety_pdr: abc pdr
+safety_kind: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 cover_halts: smtbmc bitwuzla
@@ -32,6 +36,7 @@ progress: read_slang -DFORMAL -DAZD_PROGRESS -DAZD_PROGRESS_BOUND=11 -I include 
 halts: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 safety: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 safety_pdr: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
+safety_kind: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 cover: read_slang -DFORMAL -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 cover_halts: read_slang -DFORMAL -DAZD_HALTS -I include -I rtl/include rtl/common/azd_ram_1rw.v rtl/retry/azd_retry_tx.v rtl/retry/azd_retry_rx.v azd_replay_env.sv azd_replay_chk.sv azd_replay_fv.sv --top azd_replay_fv
 prep -top azd_replay_fv

@@ -68,8 +68,9 @@ The test command is `make ci`. It runs:
   build;
 - `make elab`: Yosys with slang reads each build and checks for latches,
   combinational loops, undriven and multiply driven nets;
-- `make formal`: the SymbiYosys proofs of `dv/formal` (replay and the row
-  pool at small widths, the commit guard), one line per proof with its depth;
+- `make formal`: the SymbiYosys proofs of `dv/formal` (replay, the row
+  pool and the ownership rules of the reassembly lists at small widths, the
+  commit guard), one line per proof with its depth;
 - `make mutants`: the one-line faults of `dv/mutants.tsv`, each applied to a
   copy of the design and run against the test named in its row, and the
   equivalence proof of each fault that survives;
@@ -287,9 +288,14 @@ a weakness, with its reason.
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
   no repeated rows. A retrain or freeze is checked only when it comes early
-  in the trace. An unbounded attempt (abc pdr) ran out of its time without a
-  result. The row pool is proved unbounded at eight rows, and the list
-  ownership rules of `azd_rx_lists` are not proved.
+  in the trace. No unbounded attempt closed: abc pdr ran out of its time
+  without a result at the proof widths and at the smallest ones (a 2-word
+  beat, a 3-bit sequence number), and a k-induction without strengthening
+  invariants fails at once from an unreachable state. The row pool is
+  proved unbounded at eight rows. The list ownership rules of `azd_rx_lists`
+  are proved unbounded at 2 channels and 8 list entries only, because the
+  induction did not finish within minutes at 16 entries or 4 channels. At
+  full size the bound checker checks them in simulation.
 - The doorbell receive buffer (16 banks of 32 x 64 bits) is below the size
   from which the RAM wrapper uses a macro, so it is built of flip-flops and
   takes 245,111 cells, 14% of the D2D top. The live-value table of
