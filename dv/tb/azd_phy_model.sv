@@ -77,6 +77,12 @@ module azd_phy_model
   bit track;
   bit debug;
   bit damage[LANES];
+
+  // link words of the types in the mask damaged on an armed lane, until a word of the stop type passes
+  bit link_damage[LANES];
+  bit [15:0] link_damage_mask;
+  bit [3:0] link_damage_stop;
+  int link_damaged[LANES];
   edit_t edits[LANES][$];
   int edits_applied[EditKinds];
   int rt_position[LANES];
@@ -139,7 +145,11 @@ module azd_phy_model
       rt_crc32[l] = '0;
       rt_dirty[l] = 0;
       damage[l] = 0;
+      link_damage[l] = 0;
+      link_damaged[l] = 0;
     end
+    link_damage_mask = '0;
+    link_damage_stop = '0;
     rx_data = '0;
     rx_lock = '1;
   end
@@ -208,6 +218,19 @@ module azd_phy_model
 
   function automatic void stick(int lane, int value);
     stuck[lane] = value ? StuckOne : StuckZero;
+  endfunction
+
+  function automatic void damage_link_words(bit [15:0] mask, bit [3:0] stop);
+    link_damage_mask = mask;
+    link_damage_stop = stop;
+    for (int l = 0; l < LANES; l++) link_damage[l] = 1;
+  endfunction
+
+  function automatic int link_words_damaged();
+    int total;
+    total = 0;
+    for (int l = 0; l < LANES; l++) total += link_damaged[l];
+    return total;
   endfunction
 
   function automatic void unstick(int lane);
@@ -554,6 +577,14 @@ module azd_phy_model
       default: begin
         // damage mode: one payload bit of every scrambled word, framing and diagnostic words intact
         if (damage[lane] && scrambled) plain[0] ^= 1'b1;
+        if (link_damage[lane] && scrambled && block[65:64] == AZD_FRM_CTRL &&
+            plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO] == AZD_CW_LINK) begin
+          if (link_damage_mask[plain[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO]]) begin
+            plain[0] ^= 1'b1;
+            link_damaged[lane]++;
+          end
+          if (plain[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO] == link_damage_stop) link_damage[lane] = 0;
+        end
         emit_block(lane, block, plain, scrambled);
       end
     endcase

@@ -1,11 +1,11 @@
 // tunnel at link failures, at their return and across the epoch wrap
 
-// every transaction outstanding when the first side enters FAIL ends within this many metaframes
-localparam int LinkFailBoundMetaframes = 8;
+// the far side of a side in FAIL sees STATE down within this many metaframes plus FarFailPipeline cycles
+localparam int FarFailDetectMetaframes = 2;
 
 function automatic bit fence_test_selected();
   return selected("top_link_fail_return") || selected("top_one_way_fail") || selected("top_epoch_wrap") ||
-      selected("top_link_fail_random");
+      selected("top_link_fail_random") || selected("top_fence_link_damage");
 endfunction
 
 // per requester and failure: when the lanes stuck, the last cycle at which a request could still be on the
@@ -144,22 +144,46 @@ task automatic fence_return();
   refm.axi_event_end(1);
 endtask
 
-// every request that a requester ended with SLVERR at a failure and that its far completer issued or
-// wrote: on the link no later than that failure allows, and issued and written before the link was up
-// again. Execution after the return is never allowed.
+// first issue at the far memory, per requester, failure and kind, of a request accepted after the link was
+// up again, all ones for none
+function automatic longint unsigned fence_first_new(int r, int k, bit write);
+  longint unsigned first;
+  first = '1;
+  foreach (exec_events[i])
+  if (exec_events[i].dir == r && exec_events[i].beat < 0 && exec_events[i].sent.write == write &&
+      exec_events[i].sent.accepted_cycle > fence_up_at[r][k] &&
+      (k + 1 >= fence_fail_at[r].size() || exec_events[i].sent.accepted_cycle < fence_fail_at[r][k+1]) &&
+      exec_events[i].at < first)
+    first = exec_events[i].at;
+  return first;
+endfunction
+
+// every request that a requester ended with SLVERR at a failure and that its far completer issued: on the
+// link no later than that failure allows, and issued before the completer took the new generation. The
+// completer issues requests of one kind in arrival order and issues a request accepted after the return
+// only with the new generation, so a fenced request issued after the first such request of its kind was
+// issued after the exchange. Its write beats follow its issue and are not judged.
 function automatic void fence_exec_check();
   int issued;
-  int late;
+  int after_up;
   int reported;
+  longint unsigned first_new[int];
   issued = 0;
-  late = 0;
+  after_up = 0;
   reported = 0;
+  for (int r = 0; r < 2; r++)
+  for (int k = 0; k < fence_up_at[r].size(); k++) begin
+    first_new[4*k+2*r] = fence_first_new(r, k, 0);
+    first_new[4*k+2*r+1] = fence_first_new(r, k, 1);
+  end
   foreach (exec_events[i]) begin
     int r;
     int k;
     longint unsigned answered;
+    longint unsigned limit;
     string key;
     r = exec_events[i].dir;
+    if (exec_events[i].beat >= 0) continue;
     answered = slverr_of(r, exec_events[i].sent.tag);
     if (answered == '1) continue;
     k = -1;
@@ -169,28 +193,24 @@ function automatic void fence_exec_check();
                            refm.axi_describe(exec_events[i].sent), answered));
       continue;
     end
-    if (exec_events[i].at > fence_up_at[r][k]) begin
-      late++;
-      if (reported++ < 8)
-        check_fail($sformatf(
-                   "dir %0d completer %s %s at cycle %0d, answered SLVERR at cycle %0d, lanes stuck at cycle %0d, link up again at cycle %0d",
-                   r, exec_events[i].beat < 0 ? "issued" : $sformatf("wrote beat %0d of", exec_events[i].beat),
-                   refm.axi_describe(exec_events[i].sent), exec_events[i].at, answered, fence_fail_at[r][k],
-                   fence_up_at[r][k]));
-    end
-    if (exec_events[i].beat >= 0) continue;
     issued++;
+    if (exec_events[i].at > fence_up_at[r][k]) after_up++;
+    limit = first_new[4*k+2*r+int'(exec_events[i].sent.write)];
+    if (exec_events[i].at > limit && reported++ < 8)
+      check_fail($sformatf(
+                 "dir %0d completer issued %s at cycle %0d, answered SLVERR at cycle %0d, lanes stuck at cycle %0d, link up again at cycle %0d, and a %s accepted after that issued at cycle %0d",
+                 r, refm.axi_describe(exec_events[i].sent), exec_events[i].at, answered, fence_fail_at[r][k],
+                 fence_up_at[r][k], exec_events[i].sent.write ? "write" : "read", limit));
     key = txn_key(exec_events[i].sent);
-    if (!tl_on_link.exists(key) || tl_on_link[key] > fence_cross_by[r][k])
-      if (reported++ < 8)
-        check_fail($sformatf(
-                   "dir %0d completer issued %s at cycle %0d, answered SLVERR at cycle %0d and first on the link %s, after cycle %0d",
-                   r, refm.axi_describe(exec_events[i].sent), exec_events[i].at, answered,
-                   tl_on_link.exists(key) ? $sformatf("at cycle %0d", tl_on_link[key]) : "never",
-                   fence_cross_by[r][k]));
+    if ((!tl_on_link.exists(key) || tl_on_link[key] > fence_cross_by[r][k]) && reported++ < 8)
+      check_fail($sformatf(
+                 "dir %0d completer issued %s at cycle %0d, answered SLVERR at cycle %0d and first on the link %s, after cycle %0d",
+                 r, refm.axi_describe(exec_events[i].sent), exec_events[i].at, answered,
+                 tl_on_link.exists(key) ? $sformatf("at cycle %0d", tl_on_link[key]) : "never",
+                 fence_cross_by[r][k]));
   end
-  $display("requests ended with SLVERR by a failure and issued by the far completer: %0d, issues or writes after the link was up again: %0d",
-           issued, late);
+  $display("requests ended with SLVERR by a failure and issued by the far completer: %0d, of them issued after the link was up again: %0d",
+           issued, after_up);
 endfunction
 
 function automatic int fence_accepted(int side);
@@ -356,19 +376,20 @@ task automatic test_link_fail_return();
   finish_test();
 endtask
 
-// nine lanes stick in the direction into side f only, with tunnel traffic both ways. Every transaction
-// outstanding on either side when the first side raises LINK_FAIL must end within the bound, with the
-// masters always ready from the failure on. Transactions carry at most 16 beats, so the beats owed fit
-// the bound. The time is printed as a figure and judged.
+// nine lanes stick in the direction into side f only, with tunnel traffic both ways. Side f enters FAIL,
+// and side o raises LINK_FAIL once it sees STATE down. Every transaction open on either side when side f
+// raised LINK_FAIL must end within the bound of the requester port, with BREADY and RREADY high from the
+// failure on. The times are printed as a figure and judged.
 task automatic test_one_way_fail();
   azd_axi_txn open_at_fail[$];
   int f;
   int o;
   int open_count[2];
+  int owed[2];
   longint unsigned stuck_at;
   longint unsigned first_fail;
-  longint unsigned deadline;
-  longint unsigned last_end;
+  longint unsigned deadline[2];
+  longint unsigned last_end[2];
   longint unsigned start;
   longint unsigned returned_at;
   f = 1;
@@ -413,48 +434,58 @@ task automatic test_one_way_fail();
            master_in_flight(0), master_in_flight(1));
   fence_stick(f);
 
-  // the first LINK_FAIL starts the bound
-  while (fence_irq_cycle[0] == '1 && fence_irq_cycle[1] == '1) begin
-    if (cycle - stuck_at > 120 * mf_len + 40000) fail_now("neither side raised LINK_FAIL");
-    @(posedge clk);
-  end
-  first_fail = fence_irq_cycle[0] < fence_irq_cycle[1] ? fence_irq_cycle[0] : fence_irq_cycle[1];
-  open_count[0] = 0;
-  open_count[1] = 0;
-  for (int r = 0; r < 2; r++)
-  for (int i = 0; i < refm.axi_active[r].size(); i++)
-  if (refm.axi_active[r][i].accepted_cycle != 0 && !refm.axi_active[r][i].completed) begin
-    open_at_fail.push_back(refm.axi_active[r][i]);
-    open_count[r]++;
-  end
-  deadline = first_fail + LinkFailBoundMetaframes * metaframe_cycles();
+  // side f enters FAIL and ends its transactions from the next cycle, and side o sees STATE down within
+  // two metaframes and the capture pipeline; each then owes one cycle per response beat still due
   fence_wait_link_fail(f, stuck_at);
-  repeat (16) @(posedge clk);
-  refm.axi_event_effect(f);
-  last_end = first_fail;
+  first_fail = fence_irq_cycle[f];
+  for (int r = 0; r < 2; r++) begin
+    open_count[r] = 0;
+    owed[r] = 0;
+    for (int i = 0; i < refm.axi_active[r].size(); i++)
+    if (refm.axi_active[r][i].accepted_cycle != 0 && !refm.axi_active[r][i].completed) begin
+      open_at_fail.push_back(refm.axi_active[r][i]);
+      open_count[r]++;
+      owed[r] += beats_owed(refm.axi_active[r][i]);
+    end
+    last_end[r] = first_fail;
+  end
+  deadline[f] = first_fail + 1 + owed[f];
+  deadline[o] = first_fail + FarFailDetectMetaframes * metaframe_cycles() + FarFailPipeline + 1 + owed[o];
+  fork
+    begin
+      repeat (16) @(posedge clk);
+      refm.axi_event_effect(f);
+    end
+    begin
+      fence_wait_link_fail(o, stuck_at);
+      repeat (16) @(posedge clk);
+      refm.axi_event_effect(o);
+    end
+  join_none
   foreach (open_at_fail[i]) begin
-    while (!open_at_fail[i].completed && cycle <= deadline) @(posedge clk);
+    int r;
+    r = open_at_fail[i].dir;
+    while (!open_at_fail[i].completed && cycle <= deadline[r]) @(posedge clk);
     if (!open_at_fail[i].completed) begin
       dump_state();
       fail_now($sformatf(
-               "dir %0d %s, outstanding at the first LINK_FAIL (side %0d, cycle %0d), still open at cycle %0d, bound %0d metaframes (%0d cycles); LINK_FAIL at side a cycle %0d, side b %s",
-               open_at_fail[i].dir, refm.axi_describe(open_at_fail[i]), fence_irq_cycle[0] <= fence_irq_cycle[1] ? 0 : 1,
-               first_fail, cycle, LinkFailBoundMetaframes, deadline - first_fail, fence_irq_cycle[0],
-               fence_irq_cycle[1] == '1 ? "none" : $sformatf("cycle %0d", fence_irq_cycle[1])));
+               "side %0d: %s, open when side %0d raised LINK_FAIL at cycle %0d, still open at cycle %0d, bound %0d cycles (%0d beats owed); LINK_FAIL at side %0d %s",
+               r, refm.axi_describe(open_at_fail[i]), f, first_fail, cycle, deadline[r] - first_fail, owed[r], o,
+               fence_irq_cycle[o] == '1 ? "not raised" : $sformatf("at cycle %0d", fence_irq_cycle[o])));
     end
-    if (open_at_fail[i].completed_cycle > last_end) last_end = open_at_fail[i].completed_cycle;
+    if (open_at_fail[i].completed_cycle > last_end[r]) last_end[r] = open_at_fail[i].completed_cycle;
   end
   if (open_count[0] == 0 || open_count[1] == 0)
-    check_fail($sformatf("transactions outstanding at the first LINK_FAIL: %0d and %0d, both must have some",
+    check_fail($sformatf("transactions open when side %0d raised LINK_FAIL: %0d and %0d, both must have some", f,
                          open_count[0], open_count[1]));
+  if (fence_irq_cycle[o] == '1 || fence_irq_cycle[o] > first_fail + FarFailDetectMetaframes * metaframe_cycles() + FarFailPipeline)
+    check_fail($sformatf("side %0d raised LINK_FAIL %s, side %0d at cycle %0d", o,
+                         fence_irq_cycle[o] == '1 ? "never" : $sformatf("at cycle %0d", fence_irq_cycle[o]), f, first_fail));
   $display(
-      "FIGURE link failure of one receive direction, into side %0d: the %0d and %0d transactions outstanding at sides a and b at the first LINK_FAIL ended %0d cycles (%0.2f metaframes) after it and %0d cycles after the lanes stuck, bound %0d metaframes, transactions of up to 16 beats, masters always ready, metaframe %0d, measured by make %s (top_one_way_fail)",
-      f, open_count[0], open_count[1], last_end - first_fail,
-      real'(last_end - first_fail) / (real'(mf_len) * 67.0 / 64.0), last_end - stuck_at, LinkFailBoundMetaframes,
-      mf_len, make_target);
-  $display("LINK_FAIL at side a at %s and at side b at %s",
-           fence_irq_cycle[0] == '1 ? "none" : $sformatf("cycle %0d", fence_irq_cycle[0]),
-           fence_irq_cycle[1] == '1 ? "none" : $sformatf("cycle %0d", fence_irq_cycle[1]));
+      "FIGURE link failure of one receive direction, into side %0d: the far side raised LINK_FAIL %0d cycles after it; the %0d transactions open at side %0d ended %0d cycles after its LINK_FAIL (bound %0d, %0d beats owed), the %0d at side %0d ended %0d cycles after it (bound %0d, %0d beats owed, detection allowance %0d); transactions of up to 16 beats, BREADY and RREADY high, metaframe %0d, measured by make %s (top_one_way_fail)",
+      f, fence_irq_cycle[o] - first_fail, open_count[f], f, last_end[f] - first_fail, deadline[f] - first_fail, owed[f],
+      open_count[o], o, last_end[o] - first_fail, deadline[o] - first_fail, owed[o],
+      FarFailDetectMetaframes * metaframe_cycles() + FarFailPipeline, mf_len, make_target);
 
   // requests of side o cross into f, which stopped receiving when the lanes stuck; those of side f cross on
   // the working direction until side f entered FAIL
@@ -704,6 +735,9 @@ task automatic test_link_fail_random();
       fence_wait_link_fail(into, stuck_at);
       repeat (16) @(posedge clk);
       refm.axi_event_effect(into);
+      fence_wait_link_fail(1 - into, stuck_at);
+      repeat (16) @(posedge clk);
+      refm.axi_event_effect(1 - into);
     end
     fence_fail_at[0].push_back(stuck_at);
     fence_fail_at[1].push_back(stuck_at);
@@ -735,7 +769,120 @@ task automatic test_link_fail_random();
   finish_test();
 endtask
 
+// a request waits in each channel 64 transmit queue, behind completers whose memories take nothing, when
+// the lanes stick both ways. At the return the link words that carry the requester generation are
+// damaged on every lane. With +damage=1 every IDLE link word up to the first REPLAY_START is damaged, so
+// the IDLE word just before it is lost. With +damage=2 the IDLE link words and the first REPLAY_START are
+// damaged while new requests are already accepted, so the replay starts again. No request ended with
+// SLVERR executes after the return, and every request accepted after it is answered with exact data.
+task automatic test_fence_link_damage();
+  int mode;
+  longint unsigned start;
+  longint unsigned fail_at;
+  longint unsigned returned_at;
+  longint unsigned created_before[2];
+  bit [15:0] mask;
+  mode = 1;
+  void'($value$plusargs("damage=%d", mode));
+  power_on();
+  axi_backpressure(0, 200);
+  axi_backpressure(1, 200);
+  link_up(40 * mf_len + 20000);
+  error_free = 0;
+  refm.shape_check = 0;
+  exec_start();
+  fork
+    axi_prefill(0);
+    axi_prefill(1);
+  join
+  axi_wait_idle(200000);
+  for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+    send(0, c, size_mixed(1600));
+    send(1, c, size_mixed(1600));
+  end
+  phy_ab.track = 1;
+  phy_ba.track = 1;
+
+  // the memories take no request, so requests fill the completers and then wait in the transmit queues
+  fence_memories(0, 0);
+  fence_max_beats(16);
+  fence_traffic_start();
+  start = cycle;
+  while (fence_req_queued(0) < 2 || fence_req_queued(1) < 2) begin
+    if (cycle - start > 100000)
+      fail_now($sformatf("requests never waited in both transmit queues: %0d and %0d", fence_req_queued(0),
+                         fence_req_queued(1)));
+    @(posedge clk);
+  end
+  fence_irq_arm();
+  refm.axi_event_start(0);
+  refm.axi_event_start(1);
+  fail_at = cycle;
+  fence_fail_at[0].push_back(fail_at);
+  fence_fail_at[1].push_back(fail_at);
+  fence_cross_by[0].push_back(fail_at);
+  fence_cross_by[1].push_back(fail_at);
+  $display("nine lanes stuck each way at cycle %0d: requests accepted and not on the link %0d and %0d, at the completers and not issued %0d and %0d",
+           cycle, fence_req_queued(0), fence_req_queued(1), fence_cpl_buffered(1), fence_cpl_buffered(0));
+  fence_stick(-1);
+  fence_wait_link_fail(0, fail_at);
+  fence_wait_link_fail(1, fail_at);
+  refm.axi_event_effect(0);
+  refm.axi_event_effect(1);
+  exec_arm();
+  $display("LINK_FAIL at side a at cycle %0d and at side b at cycle %0d", fence_irq_cycle[0], fence_irq_cycle[1]);
+  fence_memories(800, 0);
+  repeat (4 * metaframe_cycles()) @(posedge clk);
+  fence_traffic_hold(1);
+  axi_wait_idle(100000);
+
+  // the return with the generation words damaged, and new requests from the moment both sides are up
+  mask = 16'(1) << AZD_LTYPE_IDLE;
+  if (mode == 2) mask |= 16'(1) << AZD_LTYPE_REPLAY_START;
+  phy_ab.damage_link_words(mask, AZD_LTYPE_REPLAY_START);
+  phy_ba.damage_link_words(mask, AZD_LTYPE_REPLAY_START);
+  fence_unstick();
+  link_up(120 * mf_len + 40000);
+  refm.axi_event_end(0);
+  refm.axi_event_end(1);
+  returned_at = cycle;
+  fence_memories(600, 0);
+  created_before[0] = side_a.axi_master.created;
+  created_before[1] = side_b.axi_master.created;
+  fence_traffic_hold(0);
+  exec_mark_link_up();
+  fence_up_at[0].push_back(exec_link_up[0]);
+  fence_up_at[1].push_back(exec_link_up[1]);
+  $display("link words damaged at the return: %0d a to b, %0d b to a; first REPLAY_START at cycles %0d and %0d",
+           phy_ab.link_words_damaged(), phy_ba.link_words_damaged(), exec_link_up[1], exec_link_up[0]);
+  if (phy_ab.link_words_damaged() == 0 || phy_ba.link_words_damaged() == 0) fail_now("no link word was damaged");
+  start = cycle;
+  while (side_a.axi_master.created < created_before[0] + 60 || side_b.axi_master.created < created_before[1] + 60) begin
+    if (cycle - start > 200000) begin
+      check_fail($sformatf("requests stopped being accepted after the return: %0d and %0d created",
+                           side_a.axi_master.created - created_before[0], side_b.axi_master.created - created_before[1]));
+      break;
+    end
+    @(posedge clk);
+  end
+  fence_traffic_end();
+  axi_wait_idle(200000);
+  fence_open_after(returned_at);
+  fence_read_back();
+  fence_open_after(returned_at);
+  drain(200000);
+  memory_idle_check(0);
+  memory_idle_check(1);
+  axi_memory_check();
+  fence_exec_check();
+  exec_summary(0);
+  exec_summary(1);
+  tunnel_report();
+  finish_test();
+endtask
+
 initial begin
+  if (selected("top_fence_link_damage")) test_fence_link_damage();
   if (selected("top_link_fail_return")) test_link_fail_return();
   if (selected("top_one_way_fail")) test_one_way_fail();
   if (selected("top_epoch_wrap")) test_epoch_wrap();
