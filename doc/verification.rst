@@ -242,10 +242,12 @@ top_interleave_reset     the far side is reset while its         each read open 
                          RREADY low from the reset on            completer finishes its reads
 top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
                          wait in both transmit queues and one    that was not on the link before
-                         has just been sent, at a time that      the failure executes, none
-                         varies with the seed, then recover      executes after the link is up
-                                                                 again, each memory equal to the
-                                                                 model byte for byte, doorbells
+                         has just been sent, at a time that      the failure executes, none is
+                         varies with the seed, then recover      issued after a request accepted
+                                                                 after the return (so after the far
+                                                                 completer took the new
+                                                                 generation), each memory equal to
+                                                                 the model byte for byte, doorbells
                                                                  once and in order
 top_far_fail_axi         nine lanes stick into one side only,    the other side raises LINK_FAIL
                          then heal, either side                  within two metaframes and ends its
@@ -259,14 +261,16 @@ top_far_fail_axi         nine lanes stick into one side only,    the other side 
 top_link_fail_return     nine lanes stick each way while each    every transaction accepted after
                          completer holds requests not yet        the return answered, each memory
                          issued and both tunnel transmit queues  equal to the model byte for byte,
-                         of each side hold work under packet     no request answered SLVERR issued
-                         load, then the lanes return             or written after the return
-top_one_way_fail         nine lanes stick into one side only,    every transaction outstanding at
-                         either side, with transactions of up    the first LINK_FAIL on either side
-                         to 16 beats and masters always ready,   ended within eight metaframes
-                         then heal                               (reported as a figure), no request
-                                                                 answered SLVERR executed after the
-                                                                 return or when not on the link
+                         of each side hold work under packet     no fenced request issued after the
+                         load, then the lanes return             exchange
+top_one_way_fail         nine lanes stick into one side only,    the far side raises LINK_FAIL
+                         either side, with transactions of up    within two metaframes plus 100
+                         to 16 beats and BREADY and RREADY high  cycles, every transaction open at
+                         from the failure on, then heal          the failure on either side ends
+                                                                 within the bound of the requester
+                                                                 port (reported as a figure), no
+                                                                 fenced request executed after the
+                                                                 exchange or when not on the link
                                                                  before the failure, exact traffic
                                                                  after healing
 top_epoch_wrap           one side reset eight times with tunnel  epochs 1 to 7, 0 and 1 in
@@ -275,12 +279,20 @@ top_epoch_wrap           one side reset eight times with tunnel  epochs 1 to 7, 
                          held at the far memory throughout,      read returns its own data, eight
                          then a read of the same ID in the       peer resets counted
                          wrapped epoch
-top_link_fail_random     random tunnel traffic, packets and      every transaction ends once as the
-                         doorbells with three failures at        model allows, OKAY data and each
-                         random times, both ways or into one     memory exact, no request answered
-                         side, four seeds                        SLVERR executed after the return
-                                                                 or when not on the link before the
-                                                                 failure
+top_link_fail_random     random tunnel traffic, packets and      both sides raise LINK_FAIL, every
+                         doorbells with three failures at        transaction ends once as the model
+                         random times, both ways or into one     allows, OKAY data and each memory
+                         side, four seeds                        exact, no fenced request issued
+                                                                 after the exchange or when not on
+                                                                 the link before the failure
+top_fence_link_damage    requests wait in both channel 64        no fenced request executed after
+                         transmit queues when the lanes stick    the exchange, every request
+                         both ways, and at the return every      accepted after the return
+                         IDLE link word up to the first          answered, each memory exact
+                         REPLAY_START is damaged (+damage=1),
+                         or the IDLE words and the first
+                         REPLAY_START while new requests are
+                         accepted (+damage=2)
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle

@@ -1850,8 +1850,8 @@ endfunction
 // long writes both ways into slow far memories, so that writes wait in the transmit queues and travel in
 // the replay buffers, when nine lanes stick in each direction at a time that varies with the seed. Every
 // transaction ended with SLVERR by the failure is followed at the far memory. One that had not been sent
-// on the link before the failure never executes, and none executes after the link is up again. The
-// random traffic runs until the set-up is reached, and stops before the lanes return.
+// on the link before the failure never executes, and none executes once the far completer has taken the
+// new generation. The random traffic runs until the set-up is reached, and stops before the lanes return.
 task automatic test_link_fail_exec();
   int lanes[$];
   bit found;
@@ -1948,6 +1948,7 @@ task automatic test_link_fail_exec();
   end
   link_up(120 * mf_len + 40000);
   exec_mark_link_up();
+  fence_episode(fail_at, fail_at, fail_at, exec_link_up[0], exec_link_up[1]);
   refm.axi_event_end(0);
   refm.axi_event_end(1);
   repeat (6 * mf_len) @(posedge clk);
@@ -1971,8 +1972,7 @@ task automatic test_link_fail_exec();
   memory_idle_check(1);
   fence_traffic_end();
   axi_memory_check();
-  exec_final(0);
-  exec_unsent_check(fail_at, fail_at);
+  fence_exec_check();
   exec_summary(0);
   exec_summary(1);
   if (exec_slverr_writes[0] + exec_slverr_writes[1] == 0) check_fail("no write was ended with SLVERR by the failure");

@@ -133,6 +133,17 @@ function automatic void fence_unstick();
   end
 endfunction
 
+// one failure as the fence check sees it, for tests that keep their own sequence
+function automatic void fence_episode(longint unsigned fail_at, longint unsigned cross_a, longint unsigned cross_b,
+                                      longint unsigned up_a, longint unsigned up_b);
+  fence_fail_at[0].push_back(fail_at);
+  fence_fail_at[1].push_back(fail_at);
+  fence_cross_by[0].push_back(cross_a);
+  fence_cross_by[1].push_back(cross_b);
+  fence_up_at[0].push_back(up_a);
+  fence_up_at[1].push_back(up_b);
+endfunction
+
 // the lanes return: both sides up, and the first REPLAY_START of each stream marks the link up again
 task automatic fence_return();
   fence_unstick();
