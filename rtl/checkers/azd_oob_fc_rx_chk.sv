@@ -8,9 +8,9 @@ module azd_oob_fc_rx_chk (
     input logic ofr_done_good,
     input logic ofr_done_fail,
     input logic ofr_pend,
-    input logic ofr_pend_f0,
-    input logic ofr_pend_g,
-    input logic ofr_pend_f1,
+    input logic ofr_pend_fail_early,
+    input logic ofr_pend_good,
+    input logic ofr_pend_fail_late,
     input logic ofr_hs_take,
     input logic ofr_rx_up,
     input logic ofr_cal_valid
@@ -28,15 +28,15 @@ module azd_oob_fc_rx_chk (
       !(ofr_done_good && ofr_done_fail));
 
   // a failure waits until the handshake takes it, and one after a good round stays after it
-  wire pend_fail = ofr_pend_f0 || ofr_pend_f1;
+  wire pend_fail = ofr_pend_fail_early || ofr_pend_fail_late;
   a_fail_kept :
   assert property (@(posedge fc_rx_clk) disable iff (!ofr_rx_rst_n)
-      pend_fail && !ofr_hs_take |=> ofr_pend_f0 || ofr_pend_f1);
+      pend_fail && !ofr_hs_take |=> ofr_pend_fail_early || ofr_pend_fail_late);
   a_fail_pending :
   assert property (@(posedge fc_rx_clk) disable iff (!ofr_rx_rst_n)
-      pend_fail || ofr_pend_g |-> ofr_pend);
+      pend_fail || ofr_pend_good |-> ofr_pend);
   a_late_needs_good :
-  assert property (@(posedge fc_rx_clk) disable iff (!ofr_rx_rst_n) ofr_pend_f1 |-> ofr_pend_g);
+  assert property (@(posedge fc_rx_clk) disable iff (!ofr_rx_rst_n) ofr_pend_fail_late |-> ofr_pend_good);
 
   // no calendar reaches the core while the receive domain is seen in reset
   a_no_cal_in_reset :
@@ -54,9 +54,9 @@ bind azd_oob_fc_rx azd_oob_fc_rx_chk u_oob_fc_rx_chk (
     .ofr_done_good(ofr_done_good),
     .ofr_done_fail(ofr_done_fail),
     .ofr_pend(ofr_pend),
-    .ofr_pend_f0(ofr_pend_f0),
-    .ofr_pend_g(ofr_pend_g),
-    .ofr_pend_f1(ofr_pend_f1),
+    .ofr_pend_fail_early(ofr_pend_fail_early),
+    .ofr_pend_good(ofr_pend_good),
+    .ofr_pend_fail_late(ofr_pend_fail_late),
     .ofr_hs_take(ofr_hs_take),
     .ofr_rx_up(ofr_rx_up),
     .ofr_cal_valid(ofr_cal_valid)

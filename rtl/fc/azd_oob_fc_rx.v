@@ -37,13 +37,13 @@ module azd_oob_fc_rx (
     input first;
     input second;
     reg [3:0] c;
-    reg fb;
+    reg feedback;
     begin
       c = crc;
-      fb = c[3] ^ first;
-      c = {c[2:0], 1'b0} ^ {2'b00, fb, fb};
-      fb = c[3] ^ second;
-      c = {c[2:0], 1'b0} ^ {2'b00, fb, fb};
+      feedback = c[3] ^ first;
+      c = {c[2:0], 1'b0} ^ {2'b00, feedback, feedback};
+      feedback = c[3] ^ second;
+      c = {c[2:0], 1'b0} ^ {2'b00, feedback, feedback};
       crc4_step2 = c;
     end
   endfunction
@@ -142,13 +142,13 @@ module azd_oob_fc_rx (
 
   // results wait here while the handshake is busy, in order: failures before the newest good
   // round, that round, and failures after it
-  localparam integer RES_F0 = ENTRIES + 2;
-  localparam integer RES_G = ENTRIES + 1;
-  localparam integer RES_F1 = ENTRIES;
+  localparam integer RES_FAIL_EARLY = ENTRIES + 2;
+  localparam integer RES_GOOD = ENTRIES + 1;
+  localparam integer RES_FAIL_LATE = ENTRIES;
   reg ofr_pend;
-  reg ofr_pend_f0;
-  reg ofr_pend_g;
-  reg ofr_pend_f1;
+  reg ofr_pend_fail_early;
+  reg ofr_pend_good;
+  reg ofr_pend_fail_late;
   reg [ENTRIES-1:0] ofr_pend_cal;
   wire ofr_hs_ready;
   wire ofr_new = ofr_done_good || ofr_done_fail;
@@ -157,23 +157,23 @@ module azd_oob_fc_rx (
   always @(posedge fc_rx_clk or negedge ofr_rx_rst_n) begin
     if (!ofr_rx_rst_n) begin
       ofr_pend <= 1'b0;
-      ofr_pend_f0 <= 1'b0;
-      ofr_pend_g <= 1'b0;
-      ofr_pend_f1 <= 1'b0;
+      ofr_pend_fail_early <= 1'b0;
+      ofr_pend_good <= 1'b0;
+      ofr_pend_fail_late <= 1'b0;
     end else if (ofr_done_good) begin
       ofr_pend <= 1'b1;
-      ofr_pend_f0 <= ofr_pend_f0 || ofr_pend_f1;
-      ofr_pend_g <= 1'b1;
-      ofr_pend_f1 <= 1'b0;
+      ofr_pend_fail_early <= ofr_pend_fail_early || ofr_pend_fail_late;
+      ofr_pend_good <= 1'b1;
+      ofr_pend_fail_late <= 1'b0;
     end else if (ofr_done_fail) begin
       ofr_pend <= 1'b1;
-      ofr_pend_f0 <= ofr_pend_f0 || !ofr_pend_g;
-      ofr_pend_f1 <= ofr_pend_f1 || ofr_pend_g;
+      ofr_pend_fail_early <= ofr_pend_fail_early || !ofr_pend_good;
+      ofr_pend_fail_late <= ofr_pend_fail_late || ofr_pend_good;
     end else if (ofr_hs_take) begin
       ofr_pend <= 1'b0;
-      ofr_pend_f0 <= 1'b0;
-      ofr_pend_g <= 1'b0;
-      ofr_pend_f1 <= 1'b0;
+      ofr_pend_fail_early <= 1'b0;
+      ofr_pend_good <= 1'b0;
+      ofr_pend_fail_late <= 1'b0;
     end
   end
 
@@ -191,7 +191,7 @@ module azd_oob_fc_rx (
       .src_rst_n(ofr_rx_rst_n),
       .src_valid(ofr_hs_take),
       .src_ready(ofr_hs_ready),
-      .src_data ({ofr_pend_f0, ofr_pend_g, ofr_pend_f1, ofr_pend_cal}),
+      .src_data ({ofr_pend_fail_early, ofr_pend_good, ofr_pend_fail_late, ofr_pend_cal}),
       .dst_clk  (clk),
       .dst_rst_n(rst_n),
       .dst_valid(ofr_hs_valid),
@@ -218,13 +218,13 @@ module azd_oob_fc_rx (
       ofr_fail_late <= 1'b0;
     end else begin
       ofr_rx_up_q   <= ofr_rx_up;
-      ofr_fail_late <= ofr_hs_valid && ofr_hs_data[RES_F1];
+      ofr_fail_late <= ofr_hs_valid && ofr_hs_data[RES_FAIL_LATE];
     end
   end
 
   // results straight from the handshake's destination registers
-  assign ofr_cal_valid = ofr_hs_valid && ofr_hs_data[RES_G] && ofr_rx_up;
-  assign ofr_cal_fail = (ofr_hs_valid && ofr_hs_data[RES_F0]) || ofr_fail_late ||
+  assign ofr_cal_valid = ofr_hs_valid && ofr_hs_data[RES_GOOD] && ofr_rx_up;
+  assign ofr_cal_fail = (ofr_hs_valid && ofr_hs_data[RES_FAIL_EARLY]) || ofr_fail_late ||
       (ofr_rx_up_q && !ofr_rx_up);
   assign ofr_cal = ofr_hs_data[ENTRIES-1:0];
 

@@ -33,13 +33,13 @@ module azd_oob_fc_tx (
     input first;
     input second;
     reg [3:0] c;
-    reg fb;
+    reg feedback;
     begin
       c = crc;
-      fb = c[3] ^ first;
-      c = {c[2:0], 1'b0} ^ {2'b00, fb, fb};
-      fb = c[3] ^ second;
-      c = {c[2:0], 1'b0} ^ {2'b00, fb, fb};
+      feedback = c[3] ^ first;
+      c = {c[2:0], 1'b0} ^ {2'b00, feedback, feedback};
+      feedback = c[3] ^ second;
+      c = {c[2:0], 1'b0} ^ {2'b00, feedback, feedback};
       crc4_step2 = c;
     end
   endfunction
