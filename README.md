@@ -284,12 +284,18 @@ a weakness, with its reason.
   starts one beat late (`top_interleave_reset`, seeds 1 and 2). Whether the
   requester or the test's reset point is wrong has not been analysed.
 - Coverage in `make ci` (97.3% of lines and 98.6% of branches over every
-  unit and top-level bench, 105 of 110 cover points) leaves five cover
-  points of the test plan unhit, listed with their reasons in `dv/coverage_known.txt`: the counters
-  SEQ_GAP, ACK_TIMEOUT, ALIGN_LOSS and CAL_TIMEOUT, which no top-level test
-  reads nonzero, and the epoch wrapping from 7 to 0, which no test reaches
-  because none resets or retrains a side eight times. Seven points of the
-  test plan have no cover item (doc/verification.rst).
+  unit and top-level bench, 105 of 110 cover points) was measured before the
+  counter tests, the exclusion of the elaboration-time CRC functions and the
+  cover items of the stale REPLAY_START, the lost calendar chunks, the share
+  limit, the reservation wait and counter saturation were added, and has not
+  been measured again. The counters SEQ_GAP, ACK_TIMEOUT, ALIGN_LOSS and
+  CAL_TIMEOUT now read nonzero in `top_seq_gap`, `top_reverse_stall` and
+  `top_align_loss`. Three cover points are listed unhit with their reasons
+  in `dv/coverage_known.txt`: the epoch wrapping from 7 to 0, which no test
+  reaches because none resets or retrains a side eight times, the stale
+  REPLAY_START, which no fault test run so far produced, and the loss of
+  calendar chunk 0. The C2C error recovery rules have no cover item
+  (doc/verification.rst).
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
   no repeated rows. A retrain or freeze is checked only when it comes early
