@@ -14,3 +14,6 @@ coverage_off -file "*rtl/lane/azd_crc32_64.v" -lines 24-58
 // report fails on any other file of rtl/ without one.
 // unmeasured rtl/lane/azd_crc32_64.v: its logic is continuous assignments of xor masks, which line
 // coverage does not instrument
+// unmeasured rtl/top/azd_d2d_top.v: it has no always block or function, so line coverage gives it no point
+// unmeasured rtl/top/azd_c2c_top.v: it has no always block or function, so line coverage gives it no point
+// unmeasured rtl/common/azd_clk_fwd.v: it has no always block or function, so line coverage gives it no point
