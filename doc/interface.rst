@@ -686,7 +686,18 @@ a per-lane event a cycle counts once however many lanes report it. Counters
 19 to 21 count packets: each adds the number of ports that report the event
 in a cycle, up to three. A write of any value clears a counter. If events
 occur in the cycle of the clearing write, the counter reads their number
-afterwards, so no event is lost. Every counter resets to 0.
+afterwards (1 for counters 0 to 18), so no event is lost. Every counter
+resets to 0.
+
+SEQ_GAP counts a numbered beat whose sequence number does not match while
+the receiver forwards beats, or while it discards beats ahead of its resume
+point after a REPLAY_START. Beats dropped while the receiver waits for a
+REPLAY_START are not counted, and neither is a damaged beat met while it
+discards.
+ALIGN_LOSS counts once when an aligned deskew unit loses alignment (an
+aligned row with a sync word on some active lanes and not on others, a lost
+half row in the 8-lane map, or an overflow of an active lane's FIFO) and
+once for each hunt that ends without a common sync word.
 
 ===  ===================  ======================================================
 n    Counter              Event
@@ -760,7 +771,8 @@ two scheduler visits        The two visits of one cycle read different channels
 doorbell and bursts         The doorbell goes first at the next burst boundary.
 live configuration write    Applies as listed under configuration fields. A
                             burst already sized is not changed.
-counter event and clear     The counter reads 1.
+counter event and clear     The counter reads the number of that cycle's
+                            events, 1 for counters 0 to 18.
 interrupt event and clear   The status bit stays set.
 AXI same ID                 Responses return in request order, per AXI4.
 AXI request and link fail   A request ended with SLVERR by a link failure is
