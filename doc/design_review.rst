@@ -266,3 +266,14 @@ A covering test marked as not yet written is in the plan of
        as the last live beat.
      - axi_rsp bench (rsp_peer_reset_stall, rsp_link_fail_stall),
        top_interleave_reset
+   * - D11
+     - The doorbell buffer was 16 banks of 32 x 64 bits, each below the size
+       from which the RAM wrapper uses a macro, and took 245,111 cells of
+       flip-flops and multiplexers in the D2D top, for one 64-bit message
+       per beat.
+     - area
+     - The doorbell buffer is its own unit, one RAM of 512 x 64 bits in
+       four register-file macros written one message per cycle, with the
+       depth, and so the thresholds, unchanged.
+     - ``make synth SYN_TOP=azd_msg_rxbuf``, top_msg_order, top_msg_latency,
+       doorbell checker

@@ -152,9 +152,12 @@ Every D2D reset threshold follows from the headroom ``212``:
   ``16 x 212 = 3392`` words of headroom, so its XOFF may be as high as
   ``8192 - 3392 = 4800``. PROTO_THRESH has 12-bit fields and the buffer's
   amount is held at 4095 above that, so the reset XOFF is 4064 and XON 3584.
-* a beat holds at most one doorbell. The doorbell thresholds are fixed and
-  hold for every ``U`` up to 255: ``512 - (12 + 12 + 255 + 20) = 213``, so
-  XOFF is 212 words and XON 160.
+* a beat holds at most one doorbell, and the doorbell buffer holds 512
+  messages in one RAM of 512 x 64 bits. Its thresholds are fixed and hold
+  for every ``U`` up to 255: ``512 - (12 + 12 + 255 + 20) = 213``, so XOFF
+  is 212 words and XON 160. They are ``AZD_MSG_XOFF`` and ``AZD_MSG_XON``
+  in ``azd_defs.vh``, computed there from the depth ``AZD_MSG_DEPTH`` and
+  the headroom of 299 beats, and ``sw/azd_regs.h`` gives the same figures.
 
 When RETRY.UNACK_LIMIT is changed, the pool and AXI request thresholds must
 follow: POOL_THRESH.XOFF is ``512 - (24 + max(188, U + 20))`` rows and

@@ -565,7 +565,7 @@ completer, the far completer's channel 65 feeds the requester, and channel
 Protocol receive buffer
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``azd_proto_rxbuf`` holds the words of one channel (parameter ``CHANNEL``)
+``azd_proto_rxbuf`` holds the words of channel 64 or 65 (parameter ``CHANNEL``)
 in 16 banks of ``ROWS`` rows, each bank an ``azd_ram_1r1w`` of 64-bit words
 with a 1-bit end flag beside it. Word ``a`` of the channel stream is placed
 in bank ``a mod 16``, so any 16 consecutive words can be written or read in
@@ -576,7 +576,6 @@ Buffer  Rows  Words          Instance
 ======  ====  =============  =============================================
 64      512   8192           AXI request buffer, inside ``azd_axi_cpl``
 65      192   3072           AXI response buffer, in ``azd_core``
-66      32    512            doorbell buffer, inside ``azd_msg``
 ======  ====  =============  =============================================
 
 ================  =====  ===  ===============================================
@@ -616,8 +615,7 @@ ends the packet. When the close arrives with no words of its own, the end
 flag of that word is written alone. ``pb_room`` is computed from the
 occupancy after the writes of the cycle and reserves two beats, the one the
 commit stage may emit in the cycle it samples ``pb_room`` and the one still
-on the bus. A beat holds at most one doorbell word, so the doorbell buffer
-reserves two words.
+on the bus.
 
 The read side has two registered stages. A prefetch window of 16 words, one
 per bank, holds the words that follow the head, and the head holds up to 16
@@ -685,3 +683,18 @@ Received messages go through the channel 66 buffer into the ``db_rx``
 output register, one per cycle. The buffer is flushed on a peer reset. A
 message already presented on ``db_rx`` stays until it is taken, since the
 port must not withdraw it.
+
+The channel 66 buffer, ``azd_msg_rxbuf``, holds ``AZD_MSG_DEPTH`` (512)
+messages in one ``azd_ram_1r1w`` of 512 x 64 bits, which the ASAP7 build
+maps to four 128 x 64 register-file macros. A message is one word and a beat
+holds at most one, so the buffer writes at most one word per cycle. It takes
+the word of the first channel 66 segment of the beat that opens a packet
+with SOP, or continues one opened after the last flush, and the word is
+readable as soon as it is written, because a one-word packet needs no end
+flag. The read side fetches one word per cycle into a two-entry output
+queue, so a fetch never depends on the pop. A message written in cycle
+``t`` is at the head in cycle ``t + 3`` at the earliest. The occupancy
+``msg_rx_words`` counts the words in the RAM, the fetch in flight and the
+queue. ``msg_room`` is registered and reserves two words, the message the
+commit stage may emit in the cycle it samples it and the one still on the
+bus.

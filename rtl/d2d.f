@@ -40,6 +40,7 @@ rtl/rx/azd_rx_egress.v
 rtl/rx/azd_rx_reasm.v
 rtl/tunnel/azd_proto_rxbuf.v
 rtl/tunnel/azd_axi_cpl.v
+rtl/tunnel/azd_msg_rxbuf.v
 rtl/tunnel/azd_msg.v
 rtl/fc/azd_fc_cal_rx.v
 rtl/fc/azd_fc.v

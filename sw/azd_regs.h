@@ -117,6 +117,11 @@
 #define AZD_PROTO_THRESH_XON_SHIFT 16
 #define AZD_PROTO_THRESH_XON_MASK 0x0FFF0000u
 
+/* doorbell receive buffer, messages, and its fixed channel 66 thresholds */
+#define AZD_MSG_DEPTH 512u
+#define AZD_MSG_XOFF 212u
+#define AZD_MSG_XON 160u
+
 /* LINK_STATUS */
 #define AZD_LINK_STATUS_STATE_SHIFT 0
 #define AZD_LINK_STATUS_STATE_MASK 0x00000003u

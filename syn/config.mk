@@ -24,6 +24,12 @@ ifeq ($(FLOW_VARIANT)$(DESIGN_NAME),pnrazd_deskew)
 export VERILOG_TOP_PARAMS = LANES 8
 endif
 
+# the doorbell receive buffer alone, at the depth of its instance in
+# azd_msg (four register-file macros)
+ifeq ($(DESIGN_NAME),azd_msg_rxbuf)
+export VERILOG_TOP_PARAMS = DEPTH 512
+endif
+
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # synthesis

@@ -29,6 +29,7 @@ rtl/checkers/azd_axi_hs_chk.sv
 rtl/checkers/azd_axi_req_chk.sv
 rtl/checkers/azd_proto_rxbuf_chk.sv
 rtl/checkers/azd_axi_cpl_chk.sv
+rtl/checkers/azd_msg_rxbuf_chk.sv
 rtl/checkers/azd_msg_chk.sv
 # checkers of the link-layer units, bound to every instance
 -f dv/tb/azd_tb_bind.f

@@ -38,8 +38,8 @@ module azd_fc (
   localparam integer PROTO_W = 12;
   localparam integer TMO_W = 16;
   // the doorbell buffer thresholds are fixed, they hold for every unacknowledged limit
-  localparam [PROTO_W-1:0] MSG_XOFF = 12'd212;
-  localparam [PROTO_W-1:0] MSG_XON = 12'd160;
+  localparam [PROTO_W-1:0] MSG_XOFF = AZD_MSG_XOFF[PROTO_W-1:0];
+  localparam [PROTO_W-1:0] MSG_XON = AZD_MSG_XON[PROTO_W-1:0];
 
   input wire clk;
   input wire rst_n;

@@ -28,12 +28,10 @@ module azd_msg (
 );
 
   `include "azd_defs.vh"
-  `include "azd_axi_pkt.vh"
 
   localparam integer SEGS = 3;
   localparam integer N_W = AZD_POS_W + 1;
   localparam integer CNT_W = 14;
-  localparam integer MSG_ROWS = 32;
 
   input wire clk;
   input wire rst_n;
@@ -45,9 +43,14 @@ module azd_msg (
   input wire [SEGS*N_W-1:0] cw_seg_n;
   input wire [SEGS-1:0] cw_seg_first;
   input wire [SEGS-1:0] cw_seg_sop;
+  // a message is one word, so burst ends and error flags carry nothing for it
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SEGS-1:0] cw_seg_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SEGS-1:0] cw_seg_eop;
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SEGS-1:0] cw_seg_err;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire cw_abort;
   output wire msg_room;
   output wire [CNT_W-1:0] msg_rx_words;
@@ -80,17 +83,12 @@ module azd_msg (
   end
 
   // receive buffer, one message per word
-  wire [N_W-1:0] mr_avail;
-  // a message is a single word, so only word 0 of the head and no end flags are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [AZD_BEAT_W-1:0] mr_head;
-  wire [AZD_BEAT_WORDS-1:0] mr_head_eop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire mr_pop = (mr_avail != 0) && (!db_rx_valid || db_rx_ready) && !lm_peer_reset;
+  wire mr_valid;
+  wire [AZD_DB_W-1:0] mr_head;
+  wire mr_pop = mr_valid && (!db_rx_valid || db_rx_ready) && !lm_peer_reset;
 
-  azd_proto_rxbuf #(
-      .CHANNEL(AZD_CH_MSG),
-      .ROWS(MSG_ROWS)
+  azd_msg_rxbuf #(
+      .DEPTH(AZD_MSG_DEPTH)
   ) u_msg_buf (
       .clk(clk),
       .rst_n(rst_n),
@@ -102,18 +100,14 @@ module azd_msg (
       .cw_seg_n(cw_seg_n),
       .cw_seg_first(cw_seg_first),
       .cw_seg_sop(cw_seg_sop),
-      .cw_seg_last(cw_seg_last),
       .cw_seg_eop(cw_seg_eop),
-      .cw_seg_err(cw_seg_err),
       .cw_abort(cw_abort),
-      .pb_room(msg_room),
-      .pb_words(msg_rx_words),
-      .pb_rd_avail(mr_avail),
-      .pb_rd_data(mr_head),
-      .pb_rd_eop(mr_head_eop),
-      .pb_rd_pop({{N_W - 1{1'b0}}, mr_pop}),
-      .pb_flush(lm_peer_reset),
-      .pb_epoch({AZD_HDR_EPOCH_W{1'b0}})
+      .mb_room(msg_room),
+      .mb_words(msg_rx_words),
+      .mb_rd_valid(mr_valid),
+      .mb_rd_data(mr_head),
+      .mb_rd_pop(mr_pop),
+      .mb_flush(lm_peer_reset)
   );
 
   // receive register
@@ -123,7 +117,7 @@ module azd_msg (
       db_rx_data  <= {AZD_DB_W{1'b0}};
     end else if (mr_pop) begin
       db_rx_valid <= 1'b1;
-      db_rx_data  <= mr_head[0+:AZD_DB_W];
+      db_rx_data  <= mr_head;
     end else if (db_rx_ready) begin
       db_rx_valid <= 1'b0;
     end

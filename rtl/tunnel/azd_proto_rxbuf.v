@@ -38,10 +38,8 @@ module azd_proto_rxbuf (
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam integer CAP = ROWS * WORDS;
   localparam integer CNT_W = 14;
-  // a doorbell beat carries one message word, every other channel up to a beat
-  localparam integer BEAT_MAX = (CHANNEL == AZD_CH_MSG) ? 1 : WORDS;
   // room is advertised for the beat emitted in this cycle and the one still on its way
-  localparam integer ROOM_WORDS = 2 * BEAT_MAX;
+  localparam integer ROOM_WORDS = 2 * WORDS;
 
   input wire clk;
   input wire rst_n;

@@ -154,6 +154,7 @@ delays, before placement):
 | `azd_axi_req` | 102,437 | +658 ps | `make synth SYN_TOP=azd_axi_req` |
 | `azd_axi_cpl` (64 register-file macros) | 99,916 | +564 ps | `make synth SYN_TOP=azd_axi_cpl` |
 | `azd_rx_reasm` | 114,304 | +1023 ps | `make synth SYN_TOP=azd_rx_reasm` |
+| `azd_msg_rxbuf`, doorbell receive buffer (4 register-file macros) | 3,080 | +1217 ps | `make synth SYN_TOP=azd_msg_rxbuf` |
 
 The other units met timing alone in earlier runs.
 `make pnr PNR_UNITS=azd_lane_tx` takes the lane transmitter (8,592 cells)
@@ -195,10 +196,13 @@ datapath was rebuilt afterwards to 50,458 cells alone.
 | `u_link_mgr` | 4,127 | +1705 ps |
 | total, with the top and the doorbell unit's own logic | 1,791,602 | +310 ps |
 
-The doorbell buffer (`u_msg_buf`) holds 16 banks of 32 x 64 bits. Each bank
-is below the 4,096 bits from which the RAM wrapper uses a macro, so the
-buffer is built of flip-flops and takes 14% of the cells and 8% of the
-area. In each reassembly slice, the live-value table of `azd_rx_lists`
+In that run the doorbell buffer (`u_msg_buf`) was 16 banks of 32 x 64 bits.
+Each bank was below the 4,096 bits from which the RAM wrapper uses a macro,
+so the buffer was built of flip-flops and took 14% of the cells and 8% of
+the area. It now holds its 512 messages in one RAM of 512 x 64 bits, four
+register-file macros, and takes 3,080 cells alone, the four macros
+included (`make synth SYN_TOP=azd_msg_rxbuf`). The top has not been
+synthesized since. In each reassembly slice, the live-value table of `azd_rx_lists`
 (2048 x 2 bits, three write ports and one read port) is 26,797 cells and
 3,755 µm² when synthesized alone, 59% of the cells of `azd_rx_lists` and 23%
 of the slice. It stays in flip-flops, because the wrapper's RAMs have one
@@ -286,11 +290,8 @@ a weakness, with its reason.
   in the trace. An unbounded attempt (abc pdr) ran out of its time without a
   result. The row pool is proved unbounded at eight rows, and the list
   ownership rules of `azd_rx_lists` are not proved.
-- The doorbell receive buffer (16 banks of 32 x 64 bits) is below the size
-  from which the RAM wrapper uses a macro, so it is built of flip-flops and
-  takes 245,111 cells, 14% of the D2D top. The live-value table of
-  `azd_rx_lists` (2048 x 2 bits with three write ports) is also built of
-  flip-flops, 26,797 cells per slice.
+- The live-value table of `azd_rx_lists` (2048 x 2 bits with three write
+  ports) is built of flip-flops, 26,797 cells per slice.
 - The acknowledge round trip at full skew is 158 beats against the
   unacknowledged limit of 160 (`top_fc_loop`).
 - In C2C every receive error closes every open packet on every channel, so
