@@ -6,8 +6,8 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
-D1 to D9 come from a review of the landed D2D design, and D11 to D14 from
-a review of the tunnel at a link failure.
+D1 to D9 come from a review of the landed D2D design, and D10 to D15 from
+the work on the tunnel at failures and resets and on the doorbell buffer.
 
 .. list-table::
    :header-rows: 1
@@ -307,3 +307,14 @@ a review of the tunnel at a link failure.
        buffer, and responses whose tag is not the present one are dropped
        where they enter it.
      - axi_req_link_fail, axi_req_far_fail, rxbuf_tag_random
+   * - D15
+     - The doorbell buffer was 16 banks of 32 x 64 bits, each below the size
+       from which the RAM wrapper uses a macro, and took 245,111 cells of
+       flip-flops and multiplexers in the D2D top, for one 64-bit message
+       per beat.
+     - area
+     - The doorbell buffer is its own unit, one RAM of 512 x 64 bits in
+       four register-file macros written one message per cycle, with the
+       depth, and so the thresholds, unchanged.
+     - ``make synth SYN_TOP=azd_msg_rxbuf``, top_msg_order, top_msg_latency,
+       doorbell checker
