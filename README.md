@@ -260,19 +260,27 @@ of its one-period maximum delay.
 Each line is a feature not yet built, a missed target, a test that fails or
 a weakness, with its reason.
 
-- A link failure keeps the epochs. A request that was in the channel 64
-  transmit queue or the replay buffer when the link failed is answered with
-  SLVERR and can still execute at the far side after the link returns, ahead
-  of every request accepted after the failure (doc/interface.rst).
-  `top_link_fail_inflight` (seeds 1 and 2) checks that a request answered
-  with SLVERR that had not been sent before the failure never executes, and
-  fails on it. `top_link_fail_exec` seeds 1 and 2 fail because their
-  reference model expects writes answered with SLVERR to reach the far
-  memory, which the specification does not promise, and seeds 3 and 4 never
-  reach their set-up.
-- A side whose far side alone stays in FAIL gives no SLVERR, because the far
-  FAIL is not reported to it, so its outstanding transactions wait until the
-  link returns. `top_far_fail_axi` (seeds 1 to 4) is listed for it.
+- A request that the far completer had already read from the link before a
+  link failure, and that waits there for AWREADY or ARREADY of a slow far
+  memory, can still be issued after the link is up again, once. The
+  specification states this window (doc/interface.rst, requester port).
+  `top_link_fail_inflight` seed 1 saw 6 and 5 such requests with the far
+  memories 15% ready. Dropping the unissued requests of the completer when
+  its far generation changes, as a peer reset does, is not built.
+- `top_link_fail_inflight` seed 2 fails: after the link returns, its
+  reference memory expects four bytes of one direction that the far memory
+  never received, written by a write that completed at `s_axi`. The
+  transaction behind it has not been traced yet, so it is not known whether
+  the requester or the test is wrong.
+- `top_link_fail_exec` (seeds 1 to 4) stays listed until its reference
+  model follows the specification (a write answered with SLVERR may have
+  executed only if it reached the far side before the failure, and never
+  once the exchange after the return has completed) and seeds 3 and 4 reach
+  their set-up. Seed 1 passes on the present design.
+- The tunnel requester generation has seven values, so a request or a
+  response that stayed in a replay buffer across seven failures, with no
+  exchange completed between any two of them, would be taken as current.
+  No test reaches that case.
 - A read cut by a peer reset while the far memory interleaves read data
   returns one OKAY beat after the reset took effect, and its SLVERR fill
   starts one beat late (`top_interleave_reset`, seeds 1 and 2). Whether the
