@@ -291,7 +291,10 @@ its own transactions in the cycle after that. No transaction waits for the
 link to return. The SLVERR responses then leave at one beat per cycle at
 most, so with BREADY and RREADY high every transaction that was open at the
 failure has ended within that time plus one cycle per response beat it still
-owes (a write owes its remaining write data beats and one B beat).
+owes (a write owes its remaining write data beats and one B beat). At a
+metaframe of 256 blocks the far side raised LINK_FAIL 294 cycles after the
+failing side, and ended its open transactions within 235 cycles of its
+LINK_FAIL (``make test``, top_far_fail_axi seeds 1 to 3).
 
 At a failure, requests not yet placed in the channel 64 transmit queue are
 dropped, and a write being placed completes its packet with WSTRB zero.
