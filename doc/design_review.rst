@@ -6,7 +6,7 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
-D1 to D9 come from a review of the landed D2D design, and D11 to D14 from
+D1 to D9 come from a review of the landed D2D design, and D12 to D15 from
 a review of the tunnel at a link failure.
 A covering test marked as not yet written is in the plan of
 :doc:`verification` but not yet in the suite.
@@ -254,7 +254,7 @@ A covering test marked as not yet written is in the plan of
        their data sits in register-file macros.
      - ``make synth SYN_TOP=azd_burst_pack``, tx_sched bench, top_rate_uniform,
        top_rate_64, top_three_commits
-   * - D11
+   * - D12
      - A request ended with SLVERR at a link failure while it was in the
        channel 64 transmit queue or the replay buffer was sent after the link
        returned and executed at the far memory, after its SLVERR.
@@ -266,7 +266,7 @@ A covering test marked as not yet written is in the plan of
        replayed beat.
      - Murphi model tunnel_fence, retry bench (every forwarded beat checked
        against the far generation), cpl_stale_epoch, top_link_fail_inflight
-   * - D12
+   * - D13
      - The generation was first carried in any IDLE link beat. After a
        return, a request accepted after the failure reached the completer
        before an IDLE beat of the new generation (the beats before it lost or
@@ -280,7 +280,7 @@ A covering test marked as not yet written is in the plan of
        sends the pair.
      - Murphi model tunnel_fence (liveness, and its ANY_IDLE variant shows
        both cases), top_link_fail_axi
-   * - D13
+   * - D14
      - A side whose far side alone was in FAIL gave no SLVERR, so its
        transactions waited for the link to return.
      - hang
@@ -288,7 +288,7 @@ A covering test marked as not yet written is in the plan of
        after its epoch was seen sets LINK_FAIL, which ends the tunnel
        transactions within two metaframes and 100 cycles of the far FAIL.
      - link_mgr_far_fail, axi_req_far_fail, top_far_fail_axi
-   * - D14
+   * - D15
      - A fenced request never gets a response, but the requester kept the
        reservation of every request ended with SLVERR at a link failure
        until its response came, so the response buffer room would be lost.
