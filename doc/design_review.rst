@@ -265,6 +265,17 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
      - axi_rsp bench (rsp_peer_reset_stall, rsp_link_fail_stall),
        top_interleave_reset
    * - D11
+     - The doorbell buffer was 16 banks of 32 x 64 bits, each below the size
+       from which the RAM wrapper uses a macro, and took 245,111 cells of
+       flip-flops and multiplexers in the D2D top, for one 64-bit message
+       per beat.
+     - area
+     - The doorbell buffer is its own unit, one RAM of 512 x 64 bits in
+       four register-file macros written one message per cycle, with the
+       depth, and so the thresholds, unchanged.
+     - ``make synth SYN_TOP=azd_msg_rxbuf``, top_msg_order, top_msg_latency,
+       doorbell checker
+   * - D12
      - A request ended with SLVERR at a link failure while it was in the
        channel 64 transmit queue or the replay buffer was sent after the link
        returned and executed at the far memory, after its SLVERR.
@@ -276,7 +287,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        replayed beat.
      - Murphi model tunnel_fence, retry bench (every forwarded beat checked
        against the far generation), cpl_stale_epoch, top_link_fail_inflight
-   * - D12
+   * - D13
      - The generation was first carried in any IDLE link beat. After a
        return, a request accepted after the failure reached the completer
        before an IDLE beat of the new generation (the beats before it lost or
@@ -290,7 +301,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        sends the pair.
      - Murphi model tunnel_fence (liveness, and its ANY_IDLE variant shows
        both cases), top_link_fail_axi
-   * - D13
+   * - D14
      - A side whose far side alone was in FAIL gave no SLVERR, so its
        transactions waited for the link to return.
      - hang
@@ -298,7 +309,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        after its epoch was seen sets LINK_FAIL, which ends the tunnel
        transactions within two metaframes and 100 cycles of the far FAIL.
      - link_mgr_far_fail, axi_req_far_fail, top_far_fail_axi
-   * - D14
+   * - D15
      - A fenced request never gets a response, but the requester kept the
        reservation of every request ended with SLVERR at a link failure
        until its response came, so the response buffer room would be lost.
@@ -307,14 +318,3 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        buffer, and responses whose tag is not the present one are dropped
        where they enter it.
      - axi_req_link_fail, axi_req_far_fail, rxbuf_tag_random
-   * - D15
-     - The doorbell buffer was 16 banks of 32 x 64 bits, each below the size
-       from which the RAM wrapper uses a macro, and took 245,111 cells of
-       flip-flops and multiplexers in the D2D top, for one 64-bit message
-       per beat.
-     - area
-     - The doorbell buffer is its own unit, one RAM of 512 x 64 bits in
-       four register-file macros written one message per cycle, with the
-       depth, and so the thresholds, unchanged.
-     - ``make synth SYN_TOP=azd_msg_rxbuf``, top_msg_order, top_msg_latency,
-       doorbell checker
