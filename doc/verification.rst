@@ -699,22 +699,25 @@ Results
 ~~~~~~~
 
 Times are wall-clock times of one ``make formal`` run, two proofs at a
-time, on a shared machine with a load of 20 to 24 on 8 cores, beside a
-mutant run of two jobs. The whole run took 10 minutes 7 seconds of
-wall-clock time. An earlier run of the replay and guard proofs alone, at a
-load of about 19, took 4 minutes 56 seconds.
+time, on a shared machine with a load of about 38 on 8 cores, beside a
+top-level bench compile of two jobs. The whole run took 12 minutes 42
+seconds of wall-clock time and 6 minutes 5 seconds of processor time in its
+own processes. The list proof alone, at a similar load and with nothing else
+of its own running, took 146 s.
 
 =================  ================  ===============  ========  ======
 Proof              Engine            Depth            Result    Time
 =================  ================  ===============  ========  ======
-replay/safety      smtbmc bitwuzla   25 cycles        pass      362 s
-replay/halts       smtbmc bitwuzla   24 cycles        pass      198 s
-replay/cover       smtbmc bitwuzla   24 cycles        pass      279 s
-replay/progress    smtbmc bitwuzla   40 cycles        pass      128 s
-guard/prove        abc pdr           unbounded        pass      84 s
-guard/cover        smtbmc bitwuzla   12 cycles        pass      46 s
-rowpool/prove      smtbmc bitwuzla   unbounded (k=2)  pass      101 s
-rowpool/cover      smtbmc bitwuzla   24 cycles        pass      17 s
+replay/safety      smtbmc bitwuzla   25 cycles        pass      332 s
+replay/halts       smtbmc bitwuzla   24 cycles        pass      162 s
+replay/cover       smtbmc bitwuzla   24 cycles        pass      302 s
+replay/progress    smtbmc bitwuzla   40 cycles        pass      144 s
+guard/prove        abc pdr           unbounded        pass      93 s
+guard/cover        smtbmc bitwuzla   12 cycles        pass      40 s
+rowpool/prove      smtbmc bitwuzla   unbounded (k=2)  pass      107 s
+rowpool/cover      smtbmc bitwuzla   24 cycles        pass      14 s
+lists/prove        smtbmc bitwuzla   unbounded (k=1)  pass      298 s
+lists/cover        smtbmc bitwuzla   16 cycles        pass      24 s
 =================  ================  ===============  ========  ======
 
 These are not proved:

@@ -132,8 +132,8 @@ module azd_rx_lists_chk (
     out_head = out_v ? out_list[0] : '0;
   end
 
-  // a link is written from the entry that precedes the new one on its channel, the last on
-  // the list or one appended by a lower port in the same beat
+  // a link is written from the last entry of the list or from one appended by a lower port
+  // in the same beat
   logic [Ports-1:0] pred_ok;
   always_comb begin
     for (int k = 0; k < Ports; k++) begin
@@ -147,8 +147,7 @@ module azd_rx_lists_chk (
     end
   end
 
-  // the head each channel pops next: the successor read by a pop of the channel in e2 or
-  // the head register
+  // head of the next pop
   logic [IdW-1:0] next_head[Channels];
   always_comb begin
     for (int c = 0; c < Channels; c++) begin
@@ -156,9 +155,7 @@ module azd_rx_lists_chk (
     end
   end
 
-  // list ownership: the reassembly unit appends only entries that are on no list, every
-  // popped entry was appended to its channel and is the oldest there, each list holds exactly
-  // the entries appended and not yet popped, and a link names the next entry of its list
+  // list ownership
   for (genvar k = 0; k < Ports; k++) begin : g_port
     a_append_free :
     assert property (ap_v[k] |-> !on_q[port_id[k]]);
