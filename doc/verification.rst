@@ -682,18 +682,20 @@ assertion.
 The same rules run at full size in ``azd_rx_lists_chk``, bound to every
 instance in the ``reasm`` bench and both top-level benches. The checker
 keeps its own reference of the lists and checks ``a_pop_pushed``,
-``a_count``, ``a_head``, ``a_tail`` and ``a_out_valid`` and ``a_out_entry``
-as concurrent assertions. It checks a link where it is written
+``a_count``, ``a_head``, ``a_tail``, ``a_out_valid`` and ``a_out_entry`` as
+concurrent assertions. It checks a link where it is written
 (``a_link``: the predecessor is the last entry of the channel or an entry
 appended by a lower port in the same beat) and where it is read (through
 ``a_head``). It also checks the append rule that the proof assumes
-(``a_append_free``, ``a_append_distinct``).
+(``a_append_free``, ``a_append_distinct``). With the fault above in a
+copy, ``a_head`` fails in ``reasm_mix``.
 
-At 4 rows (16 entries) and 2 channels the same induction did not finish in 4
-minutes, and at 4 channels and 2 rows in 10 minutes. At 8 rows and 4
-channels a bounded run from reset took more than two minutes for its third
-cycle, so a bounded proof at that size does not fit the target either. The lists at their shipped size (2048
-entries, 32 channels) are covered only by the checker in simulation.
+On the loaded machine the same induction did not finish in 4 minutes at 4
+rows (16 entries) and 2 channels, nor in 10 minutes at 2 rows and 4
+channels. At 8 rows and 4 channels a bounded run from reset took more than
+two minutes for its third cycle, so a bounded proof at that size does not
+fit the target either. The lists at their shipped size (2048 entries, 32
+channels) are checked only by the checker in simulation.
 
 Results
 ~~~~~~~
