@@ -54,7 +54,7 @@ clean:
 
 # SymbiYosys proofs of dv/formal as file_task, two at a time, longest first; the formal
 # include is the shipped one with the small widths of the proofs, and must follow it
-FORMAL_PROOFS ?= replay_safety replay_cover replay_halts lists_prove replay_progress rowpool_prove guard_prove guard_cover lists_cover rowpool_cover
+FORMAL_PROOFS ?= replay_safety replay_cover lists_prove replay_halts replay_progress rowpool_prove guard_prove guard_cover lists_cover rowpool_cover
 FORMAL_TIMEOUT ?= 420
 FORMAL_WIDTHS := -e 's/AZD_BEAT_WORDS = 16;/AZD_BEAT_WORDS = 4;/' -e 's/AZD_POS_W = 4;/AZD_POS_W = 2;/' \
   -e 's/AZD_SEQ_W = 8;/AZD_SEQ_W = 4;/' -e 's/AZD_REPLAY_DEPTH = 256;/AZD_REPLAY_DEPTH = 16;/' \
