@@ -802,39 +802,44 @@ assertion.
 The same rules run at full size in ``azd_rx_lists_chk``, bound to every
 instance in the ``reasm`` bench and both top-level benches. The checker
 keeps its own reference of the lists and checks ``a_pop_pushed``,
-``a_count``, ``a_head``, ``a_tail`` and ``a_out_valid`` and ``a_out_entry``
-as concurrent assertions. It checks a link where it is written
+``a_count``, ``a_head``, ``a_tail``, ``a_out_valid`` and ``a_out_entry`` as
+concurrent assertions. It checks a link where it is written
 (``a_link``: the predecessor is the last entry of the channel or an entry
 appended by a lower port in the same beat) and where it is read (through
 ``a_head``). It also checks the append rule that the proof assumes
-(``a_append_free``, ``a_append_distinct``).
+(``a_append_free``, ``a_append_distinct``). With the fault above in a
+copy, ``a_head`` fails in ``reasm_mix``.
 
-At 4 rows (16 entries) and 2 channels the same induction did not finish in 4
-minutes, and at 4 channels and 2 rows in 10 minutes. At 8 rows and 4
-channels a bounded run from reset took more than two minutes for its third
-cycle, so a bounded proof at that size does not fit the target either. The lists at their shipped size (2048
-entries, 32 channels) are covered only by the checker in simulation.
+On the loaded machine the same induction did not finish in 4 minutes at 4
+rows (16 entries) and 2 channels, nor in 10 minutes at 2 rows and 4
+channels. At 8 rows and 4 channels a bounded run from reset took more than
+two minutes for its third cycle, so a bounded proof at that size does not
+fit the target either. The lists at their shipped size (2048 entries, 32
+channels) are checked only by the checker in simulation.
 
 Results
 ~~~~~~~
 
 Times are wall-clock times of one ``make formal`` run, two proofs at a
-time, on a shared machine with a load of 20 to 24 on 8 cores, beside a
-mutant run of two jobs. The whole run took 10 minutes 7 seconds of
-wall-clock time. An earlier run of the replay and guard proofs alone, at a
-load of about 19, took 4 minutes 56 seconds.
+time, on a shared machine with a load of about 38 on 8 cores, beside a
+top-level bench compile of two jobs. The whole run took 12 minutes 42
+seconds of wall-clock time and 6 minutes 5 seconds of processor time in its
+own processes. The list proof alone, at a similar load and with nothing else
+of its own running, took 146 s.
 
 =================  ================  ===============  ========  ======
 Proof              Engine            Depth            Result    Time
 =================  ================  ===============  ========  ======
-replay/safety      smtbmc bitwuzla   25 cycles        pass      362 s
-replay/halts       smtbmc bitwuzla   24 cycles        pass      198 s
-replay/cover       smtbmc bitwuzla   24 cycles        pass      279 s
-replay/progress    smtbmc bitwuzla   40 cycles        pass      128 s
-guard/prove        abc pdr           unbounded        pass      84 s
-guard/cover        smtbmc bitwuzla   12 cycles        pass      46 s
-rowpool/prove      smtbmc bitwuzla   unbounded (k=2)  pass      101 s
-rowpool/cover      smtbmc bitwuzla   24 cycles        pass      17 s
+replay/safety      smtbmc bitwuzla   25 cycles        pass      332 s
+replay/halts       smtbmc bitwuzla   24 cycles        pass      162 s
+replay/cover       smtbmc bitwuzla   24 cycles        pass      302 s
+replay/progress    smtbmc bitwuzla   40 cycles        pass      144 s
+guard/prove        abc pdr           unbounded        pass      93 s
+guard/cover        smtbmc bitwuzla   12 cycles        pass      40 s
+rowpool/prove      smtbmc bitwuzla   unbounded (k=2)  pass      107 s
+rowpool/cover      smtbmc bitwuzla   24 cycles        pass      14 s
+lists/prove        smtbmc bitwuzla   unbounded (k=1)  pass      298 s
+lists/cover        smtbmc bitwuzla   16 cycles        pass      24 s
 =================  ================  ===============  ========  ======
 
 These are not proved:
