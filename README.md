@@ -53,7 +53,7 @@ software register header is `sw/azd_regs.h`.
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Verilog-2005 RTL, one module per file, `rtl/include/` localparam files, `rtl/checkers/` bound SystemVerilog checkers, `rtl/d2d.f` and `rtl/c2c.f` file lists |
-| `dv/` | unit benches in `dv/unit/`, the back-to-back top-level bench in `dv/tb/`, test lists, mutant table |
+| `dv/` | unit benches in `dv/unit/`, the back-to-back top-level bench in `dv/tb/`, the gate-level bench in `dv/gate/`, test lists, mutant table |
 | `doc/` | specification |
 | `model/` | Murphi models of the retry protocol |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
@@ -89,7 +89,9 @@ prints the test log last. In a fresh clone on an 8-core machine it took 29 minut
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
 `make soak` runs the 500,000-cycle error soak, `make synth` synthesizes and
 times a block on ASAP7, and `make pnr` takes the units listed in `PNR_UNITS`
-through place and route.
+through place and route. `make gate` and `make gate_test` simulate the
+synthesized C2C top with the platform's cell models and need a
+`make synth SYN_TOP=azd_c2c_top` first.
 
 ## Measured results
 
@@ -155,11 +157,8 @@ delays, before placement):
 | `azd_axi_cpl` (64 register-file macros) | 99,916 | +564 ps | `make synth SYN_TOP=azd_axi_cpl` |
 | `azd_rx_reasm` | 114,304 | +1023 ps | `make synth SYN_TOP=azd_rx_reasm` |
 
-The other units met timing alone in earlier runs.
-`make pnr PNR_UNITS=azd_lane_tx` takes the lane transmitter (8,592 cells)
-through the OpenROAD flow with every net routed, no route DRC violation,
-setup +853 ps and hold +23 ps at the slow corner and setup +1716 ps and hold
-+24 ps at the fast corner. No other unit has been through place and route.
+The other units met timing alone in earlier runs. Their place and route
+results follow the synthesis of the tops.
 
 `make synth` of the D2D top (RTL of commit 3ef4be4) maps 1,791,602 cells,
 580 of them RAM macros, in 392,817 µm², and meets timing after synthesis at
@@ -254,6 +253,96 @@ of its one-period maximum delay.
 | `u_deskew` | 11,929 | +1931 ps |
 | `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +591 ps |
 | total | 893,127 | +386 ps |
+
+### Place and route
+
+`make pnr` takes each unit alone through the OpenROAD flow, from the same
+`syn/config.mk` and SDC as synthesis, to every net routed, no route DRC
+violation and no negative setup or hold slack at the slow (WC) and fast (BC)
+corners, at 360 MHz and 90 MHz for the out-of-band clocks. A unit above
+40,000 cells is laid out at a reduced size set by a parameter in
+`syn/config.mk`, or as its sub-units. A `PNR_UNITS` entry of the form
+`unit:size` selects such a configuration (for example `azd_fc:c2c`), and its
+results go to the flow variant `pnr_size`. The lanes of both builds share one
+module, and so do the two transmit queues and the two reassembly slices, so
+each is laid out once. Cells exclude fill, decap and tap cells, and the area
+is the core area of the floorplan. Each row passed every check of
+`syn/signoff.tcl`.
+
+| Unit | Parameters | Cells | Core area | WC setup | WC hold | BC setup | BC hold | Run |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `azd_lane_tx`, every lane of both builds | `LANE` 0 | 8,592 | not recorded | +853 ps | +23 ps | +1716 ps | +24 ps | `make pnr PNR_UNITS=azd_lane_tx` (RTL before commit c16b176, commit not recorded) |
+| `azd_lane_rx`, every lane of both builds | `LANE` 0 | 6,200 | 2,210 µm² | +1426 ps | +28 ps | +1749 ps | +25 ps | `make pnr PNR_UNITS=azd_lane_rx` (commit c16b176) |
+
+The units below have not been run through the flow yet. Their cells are
+those of the C2C synthesis (commit c16b176) where the unit is part of C2C,
+and of the D2D synthesis (commit 3ef4be4) otherwise.
+
+| Unit | Parameters | Cells after synthesis | Run |
+| --- | --- | --- | --- |
+| `azd_retry_rx` | D2D | 5,480 | `make pnr PNR_UNITS=azd_retry_rx` |
+| `azd_link_mgr` | D2D, 16 lanes | 4,127 | `make pnr PNR_UNITS=azd_link_mgr` |
+| `azd_fc` | D2D | 8,646 | `make pnr PNR_UNITS=azd_fc` |
+| `azd_oob_fc_rx` | C2C only | below 6,865 | `make pnr PNR_UNITS=azd_oob_fc_rx` |
+| `azd_oob_fc_tx` | C2C only | below 6,865 | `make pnr PNR_UNITS=azd_oob_fc_tx` |
+| `azd_regs` | D2D | 13,024 | `make pnr PNR_UNITS=azd_regs` |
+| `azd_deskew` | 8 lanes (16 lanes: 39,779 cells) | 10,379 and 8 deskew lanes of 147 | `make pnr PNR_UNITS=azd_deskew` |
+| `azd_lane_map_tx` | 16 lanes | 36,235 | `make pnr PNR_UNITS=azd_lane_map_tx` |
+| `azd_retry_tx` | D2D | 37,022 | `make pnr PNR_UNITS=azd_retry_tx` |
+| `azd_link_mgr` | C2C, 8 lanes | 1,293 | `make pnr PNR_UNITS=azd_link_mgr:c2c` |
+| `azd_fc` | C2C | 3,617 | `make pnr PNR_UNITS=azd_fc:c2c` |
+| `azd_rx_commit_scan`, sub-unit of `azd_rx_commit` | C2C and D2D | 7,867 | `make pnr PNR_UNITS=azd_rx_commit_scan` |
+| `azd_regs` | C2C | 13,065 | `make pnr PNR_UNITS=azd_regs:c2c` |
+| `azd_rx_egress`, sub-unit of `azd_rx_reasm` | | 14,978 | `make pnr PNR_UNITS=azd_rx_egress` |
+| `azd_lane_map_tx` | C2C, 8 lanes | 17,453 | `make pnr PNR_UNITS=azd_lane_map_tx:c2c` |
+| `azd_ram_1r1w`, transmit-hold RAM of `azd_rx_commit` (two per commit stage) | 8 x 512 bits | 24,233 | `make pnr PNR_UNITS=azd_ram_1r1w:hold` |
+| `azd_rx_rowpool`, sub-unit of `azd_rx_reasm` | | 36,320 and its row FIFOs of 309 | `make pnr PNR_UNITS=azd_rx_rowpool` |
+| `azd_tx_sched_engine`, both engines of `azd_tx_sched` | | 39,328 | `make pnr PNR_UNITS=azd_tx_sched_engine` |
+| `azd_proto_rxbuf`, doorbell buffer of `azd_msg` | `ROWS` 4 of 32 | not measured | `make pnr PNR_UNITS=azd_proto_rxbuf:msg` |
+
+The following units have no configuration yet that brings them below 40,000
+cells, because they have no size parameter and no sub-unit of them is small
+enough. Their datapath width is the 16-word beat, which is a constant of
+`rtl/include/azd_defs.vh`.
+
+| Unit | Cells after synthesis | Reason |
+| --- | --- | --- |
+| `azd_tx_queue` | 61,295 and 16 bank wrappers of 644 | no sub-unit, no size parameter |
+| `azd_burst_pack` | 48,311 and two FIFOs of 991 | the datapath is in the unit itself |
+| `azd_crc24_beat` of `azd_ctrl_stamp` and of `azd_rx_parse` | 52,121 and 52,431 | configured (`azd_crc24_beat:stamp`, `azd_crc24_beat:parse`), above 40,000 cells |
+| `azd_rx_lists` | 43,948 | the live-value table alone is 26,797 cells |
+| `azd_axi_req`, `azd_axi_cpl` | 114,967 and 172,830 (D2D) | sub-unit sizes not measured |
+| `azd_proto_rxbuf` of the AXI responses | 85,629 (D2D) | its 192 rows are already in RAM macros |
+| `azd_proto_txq` of the AXI responses | 71,979 (D2D) | sub-unit sizes not measured |
+
+The own logic of `azd_tx_sched`, `azd_ctrl_stamp`, `azd_rx_parse`,
+`azd_rx_commit` and `azd_rx_reasm` (between 4,420 and 10,036 cells each,
+outside their sub-units) and of the tops is not laid out alone.
+
+### Gate-level simulation
+
+The gate-level checks use the C2C top. `make synth SYN_TOP=azd_c2c_top` on
+the RTL of commit c16b176 maps 874,251 cells, 464 of them register-file
+macros, in 237,634 µm². The D2D top (1,791,602 cells) is twice that size and
+is not simulated at gate level, because the C2C netlist alone already takes
+most of a session to compile and run (figures below).
+
+Both targets read the flow's netlist
+(`build/syn/results/asap7/azd_c2c_top/base/1_2_yosys.v`), the platform's RVT
+cell models and `empty.v`, and the RAM macro models of `syn/models`. A
+missing netlist or cell model fails the target.
+
+| Target | Simulator | What is checked |
+| --- | --- | --- |
+| `make gate` | Icarus | `dv/gate/azd_gate_tb.v`: one adapter with its lanes and out-of-band pins looped back, every flip-flop unknown at the start, the core and both out-of-band resets asserted for 8 `fc_clk` periods and released. From the second edge of its clock after the release until the end of the run (600 core cycles), every control output must be known on every cycle: `s0_axis_tready`, `s1_axis_tready`, `s0_chan_space`, `s1_chan_space`, `m0_axis_tvalid`, `m1_axis_tvalid`, and `tkeep`, `tlast`, `tdest` and `tuser` while valid, `pready`, `pslverr`, `irq`, every bit of `phy_tx_data`, and `fc_tx_clk`, `fc_tx_data`, `fc_tx_sync`. The ID and BUILD registers are then read over APB and compared with doc/interface.rst. |
+| `make gate_test` | Verilator | `top_c2c_smoke` (or `GATE_TEST`) of the C2C list with the netlist as both adapters, through the bench variant `dv/tb/tb_c2c_gate.f`. The variant sees only the ports of the top, so the exact per-channel scoreboard, the reset-value and APB checks run, and the pool bound, XOFF bound, scheduler-state and packer checks, which read internal signals, are not run and the log says so. |
+
+The bench of `make gate` passes on the RTL in Icarus (`dv/gate/azd_gate_tb.v`
+with `rtl/c2c.f`), and fails with 604 errors when `irq` is forced unknown.
+The port-only bench passes `top_c2c_smoke` on the RTL (24 packets each way,
+all delivered exactly, about 5,400 cycles).
+
+GATE_RESULTS
 
 ## Known issues
 
