@@ -228,31 +228,33 @@ each CRC24 beat module, 8 minutes for `azd_rx_lists` and 4 minutes for the
 request buffer of the completer. The timing step (`syn/timing.tcl`) takes a
 further 24 minutes for the D2D top and 7 GB.
 
-`make synth SYN_TOP=azd_c2c_top` (RTL of commit 3ef4be4) maps 893,127
-cells, 464 of them RAM macros, in 239,145 µm², and meets timing after
-synthesis at the slow corner: worst setup slack +386 ps, total negative
+`make synth SYN_TOP=azd_c2c_top` (RTL of commit c16b176) maps 874,251
+cells, 464 of them RAM macros, in 237,634 µm², and meets timing after
+synthesis at the slow corner: worst setup slack +311 ps, total negative
 slack 0 (2.78 ns, 834 ps port delays, before placement). The worst path runs
 from the candidate register of a scheduler engine (`sch_cand_q`) to the
 record registers of transmit queue 0. The worst path into or out of an
 out-of-band clock, from `fc_rx_rst_n` into its synchronizer, keeps 1,916 ps
-of its one-period maximum delay.
+of its one-period maximum delay. The cells per unit in the table below are those
+of the earlier run on commit 3ef4be4 (893,127 cells in all), and the slack is
+that of the run on c16b176.
 
 | C2C unit | Cells | Worst setup slack |
 | --- | --- | --- |
-| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +912 and +821 ps |
-| `u_tx_sched` | 85,343 | +783 ps |
-| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +386 and +386 ps |
-| `u_rx_commit` | 65,948 | +1586 ps |
-| `u_burst_pack` | 64,429 | +633 ps |
-| `u_lane_tx`, 8 lanes | 64,309 | +1964 ps |
-| `u_ctrl_stamp` | 61,887 | +956 ps |
+| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +874 and +828 ps |
+| `u_tx_sched` | 85,343 | +784 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +311 and +311 ps |
+| `u_rx_commit` | 65,948 | +1554 ps |
+| `u_burst_pack` | 64,429 | +620 ps |
+| `u_lane_tx`, 8 lanes | 64,309 | +1951 ps |
+| `u_ctrl_stamp` | 61,887 | +1099 ps |
 | `u_lane_rx`, 8 lanes | 58,800 | +1666 ps |
-| `u_rx_parse` | 57,361 | +1383 ps |
+| `u_rx_parse` | 57,361 | +1388 ps |
 | `u_lane_map_tx` | 17,828 | +2413 ps |
-| `u_regs` | 13,065 | +958 ps |
-| `u_deskew` | 11,929 | +1931 ps |
+| `u_regs` | 13,065 | +910 ps |
+| `u_deskew` | 11,929 | +1951 ps |
 | `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +591 ps |
-| total | 893,127 | +386 ps |
+| total | 893,127 (874,251 on c16b176) | +311 ps |
 
 ### Place and route
 
@@ -324,8 +326,9 @@ outside their sub-units) and of the tops is not laid out alone.
 The gate-level checks use the C2C top. `make synth SYN_TOP=azd_c2c_top` on
 the RTL of commit c16b176 maps 874,251 cells, 464 of them register-file
 macros, in 237,634 µm². The D2D top (1,791,602 cells) is twice that size and
-is not simulated at gate level, because the C2C netlist alone already takes
-most of a session to compile and run (figures below).
+is not simulated at gate level, because the C2C netlist alone already needs
+10 GB and 19 minutes to compile in Icarus on the shared 24 GB machine of
+these runs (figures below).
 
 Both targets read the flow's netlist
 (`build/syn/results/asap7/azd_c2c_top/base/1_2_yosys.v`), the platform's RVT
@@ -342,7 +345,18 @@ with `rtl/c2c.f`), and fails with 604 errors when `irq` is forced unknown.
 The port-only bench passes `top_c2c_smoke` on the RTL (24 packets each way,
 all delivered exactly, about 5,400 cycles).
 
-GATE_RESULTS
+`make gate` on the netlist of commit c16b176 passed. From the second clock
+edge after the release of each reset, no control output was unknown in 608
+core cycles and 150 `fc_clk` cycles, and ID and BUILD read back as
+specified. Icarus took 19 minutes and 10.1 GB to compile the netlist and 16
+minutes and 4 GB to simulate it, on a machine shared with other jobs.
+
+`make gate_test` has not completed on the netlist. Verilator stopped with an
+allocation failure at a 9 GB memory limit two minutes into its front end, and
+an earlier attempt without the limit had reached 3.5 GB after 14 minutes
+without leaving the front end. The compile of two netlist adapters does not
+fit beside other jobs on a 24 GB machine, so the netlist has not yet passed a
+top-level test with its data checked.
 
 ## Known issues
 
@@ -398,6 +412,19 @@ a weakness, with its reason.
 - Counter saturation at all ones cannot be reached from the ports in a
   top-level simulation, and the count of an event in the cycle of a clearing
   write is not checked at the top level.
+- Place and route has passed for `azd_lane_tx` and `azd_lane_rx` only. The
+  other units are listed as not run in the place and route tables, and
+  `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`, `azd_rx_lists` and the
+  AXI tunnel units have no configuration below 40,000 cells yet, because
+  their size is set by the 16-word beat, which no parameter reduces.
+- The D2D top is not simulated at gate level because of its size
+  (1,791,602 cells). The gate-level runs of the C2C top are described under
+  Gate-level simulation.
+- The synthesized C2C netlist has not passed a top-level test with its data
+  checked, because `make gate_test` needs more memory in Verilator than the
+  shared 24 GB machine of the runs had free (Gate-level simulation).
+- The port-only bench used on the netlist does not run the pool bound, XOFF
+  bound, scheduler-state and packer checks, which read internal signals.
 - Coverage reports `azd_crc32_64.v` with none of its 19 lines hit and
   `azd_crc24_beat.v` with 42 of 67, although both units work in every
   top-level test. The lines are probably those of functions that Verilator
