@@ -150,8 +150,12 @@ module azd_gate_tb;
           m1_fields_unknown) begin
         errors = errors + 1;
         if (errors <= 10)
-          $display("cycle %0d after reset: unknown control output, stream %b lanes %b",
-                   core_edges, core_control, ^phy_tx_data);
+          $display(
+              "cycle %0d after reset: unknown control output, stream %b lanes %b",
+              core_edges,
+              core_control,
+              ^phy_tx_data
+          );
       end
     end
   end
@@ -162,8 +166,13 @@ module azd_gate_tb;
       if (^{fc_tx_clk, fc_tx_data, fc_tx_sync} === 1'bx) begin
         errors = errors + 1;
         if (errors <= 10)
-          $display("fc_clk edge %0d after reset: unknown out-of-band output %b", fc_edges,
-                   {fc_tx_clk, fc_tx_data, fc_tx_sync});
+          $display(
+              "fc_clk edge %0d after reset: unknown out-of-band output %b",
+              fc_edges,
+              {
+                fc_tx_clk, fc_tx_data, fc_tx_sync
+              }
+          );
       end
     end
   end
@@ -174,7 +183,7 @@ module azd_gate_tb;
     begin
       @(posedge clk);
       #1;
-      psel = 1'b1;
+      psel  = 1'b1;
       paddr = address;
       @(posedge clk);
       #1;
