@@ -297,7 +297,7 @@ and of the D2D synthesis (commit 3ef4be4) otherwise.
 | `azd_regs` | C2C | 13,065 | `make pnr PNR_UNITS=azd_regs:c2c` |
 | `azd_rx_egress`, sub-unit of `azd_rx_reasm` | | 14,978 | `make pnr PNR_UNITS=azd_rx_egress` |
 | `azd_lane_map_tx` | C2C, 8 lanes | 17,453 | `make pnr PNR_UNITS=azd_lane_map_tx:c2c` |
-| `azd_ram_1r1w`, transmit-hold RAM of `azd_rx_commit` (two per commit stage) | 8 x 512 bits | 24,233 | `make pnr PNR_UNITS=azd_ram_1r1w:hold` |
+| `azd_ram_1r1w`, hold buffer of `azd_rx_commit` (two per commit stage) | 8 x 512 bits | 24,233 | `make pnr PNR_UNITS=azd_ram_1r1w:hold` |
 | `azd_rx_rowpool`, sub-unit of `azd_rx_reasm` | | 36,320 and its row FIFOs of 309 | `make pnr PNR_UNITS=azd_rx_rowpool` |
 | `azd_tx_sched_engine`, both engines of `azd_tx_sched` | | 39,328 | `make pnr PNR_UNITS=azd_tx_sched_engine` |
 | `azd_proto_rxbuf`, doorbell buffer of `azd_msg` | `ROWS` 4 of 32 | not measured | `make pnr PNR_UNITS=azd_proto_rxbuf:msg` |
