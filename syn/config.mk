@@ -34,11 +34,10 @@ PNR_PARAMS.pnr_c2c.azd_lane_map_tx = LANES 8
 # Units above 40,000 cells are laid out as their sub-units. The CRC24 beat
 # module is used by the stamp (generator) and the parser (checker). The
 # hold buffer of the commit stage is two flip-flop RAMs of 8 x 512
-# bits. The doorbell buffer is laid out with 4 of its 32 rows.
+# bits.
 PNR_PARAMS.pnr_stamp.azd_crc24_beat = CHECK 0 SIDE_W 9
 PNR_PARAMS.pnr_parse.azd_crc24_beat = CHECK 1 SIDE_W 32
 PNR_PARAMS.pnr_hold.azd_ram_1r1w = DEPTH 8 WIDTH 512 ADDR_W 3
-PNR_PARAMS.pnr_msg.azd_proto_rxbuf = CHANNEL 66 ROWS 4
 
 ifneq ($(PNR_PARAMS.$(FLOW_VARIANT).$(DESIGN_NAME)),)
 export VERILOG_TOP_PARAMS = $(PNR_PARAMS.$(FLOW_VARIANT).$(DESIGN_NAME))

@@ -300,7 +300,6 @@ and of the D2D synthesis (commit 3ef4be4) otherwise.
 | `azd_ram_1r1w`, hold buffer of `azd_rx_commit` (two per commit stage) | 8 x 512 bits | 24,233 | `make pnr PNR_UNITS=azd_ram_1r1w:hold` |
 | `azd_rx_rowpool`, sub-unit of `azd_rx_reasm` | | 36,320 and its row FIFOs of 309 | `make pnr PNR_UNITS=azd_rx_rowpool` |
 | `azd_tx_sched_engine`, both engines of `azd_tx_sched` | | 39,328 | `make pnr PNR_UNITS=azd_tx_sched_engine` |
-| `azd_proto_rxbuf`, doorbell buffer of `azd_msg` | `ROWS` 4 of 32 | not measured | `make pnr PNR_UNITS=azd_proto_rxbuf:msg` |
 
 The following units have no configuration yet that brings them below 40,000
 cells, because they have no size parameter and no sub-unit of them is small
@@ -315,6 +314,7 @@ enough. Their datapath width is the 16-word beat, which is a constant of
 | `azd_rx_lists` | 43,948 | the live-value table alone is 26,797 cells |
 | `azd_axi_req`, `azd_axi_cpl` | 114,967 and 172,830 (D2D) | sub-unit sizes not measured |
 | `azd_proto_rxbuf` of the AXI responses | 85,629 (D2D) | its 192 rows are already in RAM macros |
+| `azd_proto_rxbuf` of the doorbell (`azd_msg`) | 245,111 (D2D), 79,195 with 4 of its 32 rows | most cells are beat-wide logic, not rows |
 | `azd_proto_txq` of the AXI responses | 71,979 (D2D) | sub-unit sizes not measured |
 
 The own logic of `azd_tx_sched`, `azd_ctrl_stamp`, `azd_rx_parse`,
