@@ -415,7 +415,7 @@ a weakness, with its reason.
 - Place and route has passed for `azd_lane_tx` and `azd_lane_rx` only. The
   other units are listed as not run in the place and route tables, and
   `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`, `azd_rx_lists` and the
-  AXI tunnel units have no configuration below 40,000 cells yet, because
+  AXI tunnel and doorbell units have no configuration below 40,000 cells yet, because
   their size is set by the 16-word beat, which no parameter reduces.
 - The D2D top is not simulated at gate level because of its size
   (1,791,602 cells). The gate-level runs of the C2C top are described under
