@@ -286,6 +286,18 @@ bit slot_pending = 0;
 bit [AZD_BEAT_W-1:0] slot_pending_data;
 bit [AZD_BEAT_WORDS-1:0] slot_pending_ctrl;
 int slot_conflicts = 0;
+bit slot_unpushed = 0;
+
+// data words of the last new beat join the history after the check that may aim at one of them
+function automatic void history_push();
+  if (!slot_unpushed) return;
+  slot_unpushed = 0;
+  for (int i = 0; i < AZD_BEAT_WORDS; i++)
+  if (!slot_last_ctrl[i]) begin
+    slot_history[slot_history_next] = slot_last_data[64*i+:64];
+    slot_history_next = (slot_history_next + 1) % AimHistory;
+  end
+endfunction
 
 always @(negedge clk) begin
   int trailing[$];
@@ -309,14 +321,17 @@ always @(negedge clk) begin
           aim_data(pick, slot_last_data[64*pick+:64]);
         end
       end
+      history_push();
       slot_link_run++;
       slot_last_new = 0;
     end else if (!slot_pending) begin
       // a replayed beat: its words are not followed here
+      history_push();
       slot_known = 0;
       slot_last_new = 0;
       aim_counting = 0;
     end else begin
+      history_push();
       if (aim_request && aim_mode == AimClosing && slot_known && slot_open &&
           slot_link_run >= AimLinkRun && slot_pending_ctrl != '0)
         aim_closing(first_ctrl(slot_pending_ctrl));
@@ -326,14 +341,10 @@ always @(negedge clk) begin
         slot_known = 1;
         slot_open  = last_ctrl(slot_pending_ctrl) < AZD_BEAT_WORDS - 1;
       end else slot_open = 1;
-      for (int i = 0; i < AZD_BEAT_WORDS; i++)
-      if (!slot_pending_ctrl[i]) begin
-        slot_history[slot_history_next] = slot_pending_data[64*i+:64];
-        slot_history_next = (slot_history_next + 1) % AimHistory;
-      end
       slot_last_data = slot_pending_data;
       slot_last_ctrl = slot_pending_ctrl;
       slot_last_new = 1;
+      slot_unpushed = 1;
       slot_link_run = 0;
       slot_pending = 0;
     end
