@@ -284,11 +284,6 @@ a weakness, with its reason.
   reads nonzero, and the epoch wrapping from 7 to 0, which no test reaches
   because none resets or retrains a side eight times. Seven points of the
   test plan have no cover item (doc/verification.rst).
-- `top_commit_link_word` (review row C1) aims bit flips at a data word just
-  before a run of IDLE link beats inside a burst and at the word that closes
-  the burst after the run. Its first runs failed in the test's own aiming,
-  which rejected every candidate word, and the corrected test has not been
-  run, so row C1 is not yet judged at the top level.
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
   no repeated rows. A retrain or freeze is checked only when it comes early
