@@ -8,10 +8,6 @@ transaction-level reference model or an independent implementation written
 from this specification, never from the RTL. Where the model and the RTL
 disagree, the specification decides which is fixed.
 
-The top-level tests below are not yet written, and most unit benches are in
-progress. Their names are fixed here so that the review table of
-:doc:`design_review` can refer to them.
-
 Testbench
 ---------
 
@@ -325,20 +321,15 @@ top_reverse_stuck_stall  a lane of b to a sticks while every     side a holds ev
                                                                  no loss
 top_threshold_errors     a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
                          threshold while error bursts hit
-top_eight_failures       eight consecutive failed attempts with  retrain, no SLVERR, nothing lost
-                         AXI in flight
+top_eight_failures       every payload word of one direction     RETRAIN 1 and at least eight
+                         damaged until eight attempts force a    replays, the 8-lane map after the
+                         retrain with AXI in flight, then a lane retrain, no SLVERR, nothing lost
+                         sticks during the retrain
 top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged,
                          and data, both directions, three seeds  every lost packet followed by a
                                                                  flagged one
 top_c2c_sink_stall       C2C with four sinks stalled, then       no overflow, pool peak reported
                          every sink of one side
-top_eight_failures       every payload word of one direction     RETRAIN 1 and at least eight
-                         damaged until eight attempts force a    replays, the 8-lane map after the
-                         retrain, then a lane sticks during the  retrain, nothing lost
-                         retrain
-top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged
-                         and data
-top_c2c_sink_stall       C2C with a stalled sink                 no overflow
 top_msg_latency          doorbells under BurstMax load on every  latency within budget
                          channel
 top_three_commits        packets of 64, 8 and 8 bytes with       invariants
