@@ -20,7 +20,7 @@ Receive buffers
 =====================  ===========  =====  =========  =========  =========
 Buffer                 Depth        Unit   Headroom   XOFF       XON
 =====================  ===========  =====  =========  =========  =========
-slice pool, D2D        512          rows   212        300        256
+slice pool, D2D        512          rows   228        284        256
 slice pool, C2C        512          rows   197        315        256
 AXI request buffer     8192         words  3200 min   4064       3584
 doorbell buffer        512          words  299 max    212        160
@@ -111,17 +111,17 @@ below are derived from.
 =======================================================  ========  ============
 Path                                                     Measured  Used
 =======================================================  ========  ============
-``L``, commit to the far scheduler's XOFF, channel 0     84
-``L``, the same for the last channel of the slice        not run
+``L``, commit to the far scheduler's XOFF, channel 0     79
+``L``, the same for the last channel of the slice        85
 ``F``, beat numbered to its commit at the far side       88
 ``A``, commit to the acknowledge at the far transmitter  79 to 86
-``T = F + L``, the loop, channel 0                       172       176
-``T``, the loop of the last channel                      not run   188
-``Δ = L - A``, channel 0, with the shortest ``A``        5         8
-``Δ``, the last channel                                  not run   20
-``H``, gate closed to the last row, beyond ``F``         11        12
+``T = F + L``, the loop, channel 0                       167       176
+``T``, the loop of the last channel                      173       188
+``Δ = L - A``, channel 0, with the shortest ``A``        0         8
+``Δ``, the last channel                                  6         20
+``H``, gate closed to the last row, beyond ``F``         5         12
 ``C``, one calendar round                                          12
-beats numbered and not acknowledged, at most             158       ``U`` = 160
+beats numbered and not acknowledged, at most             158       ``U`` = 184
 =======================================================  ========  ============
 
 ``H`` is measured as the cycles from the gate closing to the last row gained,
@@ -132,25 +132,27 @@ figure exceeds by the pacing stalls of the lanes. ``C`` is a round of five
 control words at most 33 words apart, 11 beats plus pacing stalls. The used
 figures round the measured ones up. The last channel of a slice can see a
 new state up to one round ``C`` after channel 0, so its used ``T`` and ``Δ``
-are those of channel 0 plus 12. The measured figures are those of the run
-that judged channel 0 alone, and ``top_fc_loop`` has not been run since it
-judges the last channel.
+are those of channel 0 plus 12. An earlier run of the design measured 84
+cycles for ``L`` of channel 0 and 11 for ``H``, so the used figures keep
+their margin over both runs. The acknowledge round trip of every case that
+lengthens it is measured by ``top_ack_window`` (:doc:`pipeline`).
 
-With the reset ``U = 160`` the headroom is ``12 + 12 + max(188, 160 + 20)
-= 212`` beats.
+With the reset ``U = 184`` the headroom is ``12 + 12 + max(188, 184 + 20)
+= 228`` beats. The window term is the larger one, so the headroom grows
+with ``U``, and ``U`` is set from the acknowledge round trip (:doc:`pipeline`).
 
 Thresholds
 ~~~~~~~~~~
 
-Every D2D reset threshold follows from the headroom ``212``:
+Every D2D reset threshold follows from the headroom ``228``:
 
 * a slice pool takes at most one row per beat, so POOL_THRESH.XOFF is
-  ``512 - 212 = 300`` rows. POOL_THRESH.XON is 256 rows, above the loop
+  ``512 - 228 = 284`` rows. POOL_THRESH.XON is 256 rows, above the loop
   of 188 rows that the egress can drain while a new XON travels, so the pool
   does not run dry at the return to XON.
 * the AXI request buffer takes up to 16 words per beat and needs
-  ``16 x 212 = 3392`` words of headroom, so its XOFF may be as high as
-  ``8192 - 3392 = 4800``. PROTO_THRESH has 12-bit fields and the buffer's
+  ``16 x 228 = 3648`` words of headroom, so its XOFF may be as high as
+  ``8192 - 3648 = 4544``. PROTO_THRESH has 12-bit fields and the buffer's
   amount is held at 4095 above that, so the reset XOFF is 4064 and XON 3584.
 * a beat holds at most one doorbell. The doorbell thresholds are fixed and
   hold for every ``U`` up to 255: ``512 - (12 + 12 + 255 + 20) = 213``, so
@@ -278,10 +280,10 @@ a third of SHARE_LIMIT.
 The channel's own XOFF travels the same loop as the pool's, so after it
 passes its limit a channel gains at most the headroom, with or without
 receive errors. A stalled channel therefore holds at most
-``SHARE_LIMIT + 212`` rows in D2D, and it stays below POOL_THRESH.XOFF when
-``SHARE_LIMIT <= 300 - 212 - 1 = 87``. The reset value of 24 leaves room for
-three stalled channels in one slice (``3 x 24 + 212 = 284``) before the slice
-turns XOFF, so the other channels of a slice keep flowing while a few of its
+``SHARE_LIMIT + 228`` rows in D2D, and it stays below POOL_THRESH.XOFF when
+``SHARE_LIMIT <= 284 - 228 - 1 = 55``. The reset value of 24 leaves room for
+two stalled channels in one slice (``2 x 24 + 228 = 276``) before the slice
+turns XOFF, so the other channels of a slice keep flowing while one or two of its
 sinks are stalled, before and after a replay. In C2C the headroom is 197 rows
 and the bound is ``24 + 197 = 221`` against 315. The limit is a fairness
 measure, and the pool threshold alone guarantees that no pool overflows.

@@ -567,12 +567,12 @@ BURST.MIN           21:16    8            BurstMin in words, a multiple of 4,
                                           BURST.SHORT to BURST.MAX / 2
 METAFRAME.LENGTH    13:0     2048         blocks per metaframe, even, 72 to
                                           8192; a write below 72 is refused
-RETRY.UNACK_LIMIT   7:0      160          unacknowledged beats, 1 to 255
+RETRY.UNACK_LIMIT   7:0      184          unacknowledged beats, 1 to 255
 RETRY_TIMEOUT       15:0     512          cycles before a retry request is
                                           repeated
 ACK_TIMEOUT         15:0     1024         cycles without acknowledge progress
                                           before a replay from the oldest beat
-POOL_THRESH.XOFF    9:0      300 / 315    rows held at which a slice goes XOFF
+POOL_THRESH.XOFF    9:0      284 / 315    rows held at which a slice goes XOFF
 POOL_THRESH.XON     25:16    256 / 256    rows held below which it returns XON
 SHARE_LIMIT         9:0      24           row references one channel may hold
                                           in its slice pool

@@ -41,7 +41,11 @@ acknowledges are ignored until the next REPLAY_START. A value outside the window
 the oldest unacknowledged beat or above the next number) is ignored.
 
 The transmitter holds at most ``RETRY.UNACK_LIMIT`` unacknowledged beats
-(default 160, at most 255). Values below 8 act as 8, because a window must
+(default 184, at most 255). The limit stops at 255 because the window is
+kept as the difference of two 8-bit numbers, so 256 outstanding beats would
+read as none. At most 255 of the 256 replay buffer entries are in use.
+The default covers the longest acknowledge round trip of an error-free link
+with a margin (:doc:`pipeline`). Values below 8 act as 8, because a window must
 hold a longest run of data words (63 words of BurstMax, five beats) and the
 beat with its closing word, or the last beats can never be committed. With
 the window full the transmitter holds the packer and sends IDLE link beats.

@@ -46,7 +46,7 @@ localparam integer AZD_APB_DATA_W = 32;
 // retry
 localparam integer AZD_SEQ_W = 8;
 localparam integer AZD_REPLAY_DEPTH = 256;
-localparam integer AZD_UNACK_LIMIT_DEFAULT = 160;
+localparam integer AZD_UNACK_LIMIT_DEFAULT = 184;
 localparam integer AZD_RETRY_ATTEMPTS_MAX = 8;
 
 // memories

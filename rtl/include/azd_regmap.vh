@@ -86,7 +86,7 @@ localparam integer AZD_PROTO_XOFF_LO = 0;
 localparam integer AZD_PROTO_XON_LO = 16;
 
 // reset values per build
-localparam integer AZD_POOL_XOFF_D2D = 300;
+localparam integer AZD_POOL_XOFF_D2D = 284;
 localparam integer AZD_POOL_XON_D2D = 256;
 localparam integer AZD_POOL_XOFF_C2C = 315;
 localparam integer AZD_POOL_XON_C2C = 256;
