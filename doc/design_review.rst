@@ -237,11 +237,14 @@ A covering test marked as not yet written is in the plan of
        dv/formal/mutants/M25.sby
    * - D8
      - With 32 blocks of skew in both directions the acknowledge round trip
-       comes close to the unacknowledged limit of 160 beats.
+       came within two beats of the unacknowledged limit of 160.
      - throughput
-     - None at the reset limit: the round trip measured 158 beats against
-       160, and the margin is listed as a known issue.
-     - top_fc_loop (most beats unacknowledged)
+     - The round trip is measured in every case that lengthens it, and the
+       longest error-free one is 167 beats, with retimers four blocks late.
+       RETRY.UNACK_LIMIT resets to 184, and POOL_THRESH.XOFF to 284 for the
+       larger headroom of 228 rows.
+     - top_ack_window, top_ack_window_map8, top_ack_window_retimer,
+       top_ack_window_reverse
    * - D9
      - The packer placed each chunk into a 48-word buffer from any of 16
        source words at any position, which built a full crossbar of 157,000

@@ -201,6 +201,13 @@ top_rate_uniform         all channels, uniform 64 to 1518 bytes  92% with all si
                          at full load, with and without stalled
                          sinks
 top_rate_64              all channels, 64-byte packets           85%
+top_ack_window           1518-byte packets on every channel      no cycle in which a full window
+                         both ways, 32 blocks of skew both       holds a transmitter, no replay;
+                         ways; ``+map8`` on the 8-lane map,      the round trip of every beat
+                         ``+retimer`` with skip words added up   reported; with ``+reverse`` no
+                         to four blocks on every lane,           replay by side a, the window
+                         ``+reverse`` with random errors on the  reported and not judged
+                         lanes from b to a
 top_rate_one_slice       64-byte packets on even channels only   reported, not judged
 top_error_soak           1e-6 random bit errors per lane for     no corruption, loss or
                          500,000 cycles                          duplication, goodput at least 80%

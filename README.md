@@ -115,7 +115,8 @@ payload delivered at egress, the lower of the two directions.
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle | 1.000 | 0.90 | `make test` (top_axi_rate_read) |
 | tunnel beside full packet load on every channel, W and R beats per cycle (reported) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
 | doorbell wait under BurstMax load on all 64 packet channels, words after the message slot takes it | 32 | one BurstMax (32 words) plus the burst's control word | `make test` (top_msg_latency) |
-| rows gained by a slice after its XOFF commit, 32 blocks of skew both ways | 167 rows in 180 cycles | headroom 212 rows | `make test` (top_fc_loop) |
+| rows gained by a slice after its XOFF commit, 32 blocks of skew both ways | 165 rows in 178 cycles | headroom 228 rows | `make test` (top_fc_loop) |
+| acknowledge round trip, longest error-free case (retimers four blocks late, 32 blocks of skew both ways), beats numbered | 167 | RETRY.UNACK_LIMIT 184, no cycle held by a full window | `make test` (top_ack_window_retimer) |
 | C2C, uniform 64 to 1518-byte packets | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
 | C2C, 64-byte packets | 88.9% | 85% | `make test` (top_c2c_rate_64) |
 | C2C, out-of-band part of the flow-control loop, worst of 80 changes | 292 cycles | none | `make test` (oob_fc bench, oob_loop_b) |
@@ -295,8 +296,11 @@ a weakness, with its reason.
   takes 245,111 cells, 14% of the D2D top. The live-value table of
   `azd_rx_lists` (2048 x 2 bits with three write ports) is also built of
   flip-flops, 26,797 cells per slice.
-- The acknowledge round trip at full skew is 158 beats against the
-  unacknowledged limit of 160 (`top_fc_loop`).
+- The reset RETRY.UNACK_LIMIT of 184 leaves 17 beats over the longest
+  acknowledge round trip measured (167 beats with retimers four blocks late,
+  `top_ack_window_retimer`). The larger window raised the D2D headroom to
+  228 rows, so at SHARE_LIMIT 24 a slice now keeps flowing with two stalled
+  channels rather than three (doc/flow_control.rst).
 - In C2C every receive error closes every open packet on every channel, so
   under interleaved long packets one error flags about as many packets as
   there are channels with a packet open (about 1,300 flagged packets for 27
