@@ -268,6 +268,7 @@ task automatic test_ack_window();
   bit [31:0] count;
   bit [31:0] replays[2];
   longint unsigned start;
+  string setup;
   map8 = $test$plusargs("map8");
   retimer = $test$plusargs("retimer");
   reverse = $test$plusargs("reverse");
@@ -331,19 +332,21 @@ task automatic test_ack_window();
   phy_ba.set_error_rate_all(0.0);
   feeder_stop = 1;
 
+  setup = map8 ? "8-lane map" : "16-lane map";
+  if (retimer) setup = {setup, ", retimers four blocks long"};
+  if (reverse) setup = {setup, ", random errors b to a"};
   for (int s = 0; s < 2; s++)
     $display(
-        "FIGURE acknowledge round trip of side %s: at most %0d cycles and %0d beats numbered from a beat's first send to its acknowledge, at most %0d beats unacknowledged, %0d cycles held by a full window of %0d, %0d beats numbered in %0d cycles, %s%s%s, measured by make %s (%s)",
+        "FIGURE acknowledge round trip of side %s: at most %0d cycles and %0d beats numbered from a beat's first send to its acknowledge, at most %0d beats unacknowledged, %0d cycles held by a full window of %0d, %0d beats numbered in %0d cycles, %s, measured by make %s (%s)",
         s == 0 ? "a" : "b", ack_round_cycles[s], ack_round_beats[s], ack_unacked_max[s],
-        ack_window_stalls[s], unack_limit[s], ack_numbered[s], cycle - start,
-        map8 ? "8-lane map" : "16-lane map", retimer ? ", retimers four blocks long" : "",
-        reverse ? ", random errors b to a" : "", make_target, test_name);
+        ack_window_stalls[s], unack_limit[s], ack_numbered[s], cycle - start, setup, make_target,
+        test_name);
   if (reverse && phy_ba.total_flips() == 0) fail_now("no errors injected b to a");
   for (int s = 0; s < 2; s++) begin
     if (ack_numbered[s] < 64'(window / 4))
       fail_now($sformatf("side %0d numbered only %0d beats", s, ack_numbered[s]));
     counter_read(s, AZD_CNT_REPLAY, count);
-    // side a is judged in every case, side b only while its own lanes are error-free
+    // side b replays when its own lanes carry errors
     if (reverse && s == 1) continue;
     if (count != replays[s])
       fail_now($sformatf("side %0d replayed %0d times on an error-free link", s, count - replays[s]));
