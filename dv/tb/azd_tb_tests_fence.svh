@@ -35,6 +35,9 @@ task automatic fence_irq_arm();
       reg_write(1, AZD_REG_INT_STATUS, '1);
     end
   join
+  // irq follows INT_STATUS a few cycles late, so the clear is seen before the arming
+  for (int i = 0; i < 64 && (side_a.irq || side_b.irq); i++) @(posedge clk);
+  if (side_a.irq || side_b.irq) fail_now("irq still high after INT_STATUS was cleared");
   fence_irq_cycle[0] = '1;
   fence_irq_cycle[1] = '1;
   @(posedge clk);
