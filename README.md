@@ -272,11 +272,26 @@ a weakness, with its reason.
   never received, written by a write that completed at `s_axi`. The
   transaction behind it has not been traced yet, so it is not known whether
   the requester or the test is wrong.
-- `top_link_fail_exec` (seeds 1 to 4) stays listed until its reference
-  model follows the specification (a write answered with SLVERR may have
-  executed only if it reached the far side before the failure, and never
-  once the exchange after the return has completed) and seeds 3 and 4 reach
-  their set-up. Seed 1 passes on the present design.
+- `top_link_fail_exec` (seeds 1 to 4) follows the specification (a request
+  answered with SLVERR may execute only if it was on the link before the
+  failure, and is never issued after a request accepted after the return),
+  leaves writes to the DECERR and SLVERR regions out of its reference
+  memory, and reaches its set-up on every seed. All four seeds and
+  `top_link_fail_return` fail on the design without the tunnel fence, where
+  such a request is issued after the return. They have not been run against
+  the fence yet.
+- `top_one_way_fail` (both sides) fails on the design without the tunnel
+  fence, where the far side of a side in FAIL raises no LINK_FAIL. It has
+  not been run against the fence yet, so the failure bound of the requester
+  port is not measured.
+- `top_epoch_wrap` fails on the design without the tunnel fence: once the
+  epoch of the reset side is 1 again after eight resets, its requester takes
+  a write response of an earlier epoch and its bound checker stops the run.
+  It has not been run against the fence yet.
+- `top_link_fail_random` (seeds 1 to 4) has not completed a run with its
+  last testbench fix, and `top_fence_link_damage` (`top_fence_idle_lost`,
+  `top_fence_replay_restart`), the two cases of the fence model, has not
+  been run to completion.
 - The tunnel requester generation has seven values, so a request or a
   response that stayed in a replay buffer across seven failures, with no
   exchange completed between any two of them, would be taken as current.
@@ -289,8 +304,9 @@ a weakness, with its reason.
   unit and top-level bench, 105 of 110 cover points) leaves five cover
   points of the test plan unhit, listed with their reasons in `dv/coverage_known.txt`: the counters
   SEQ_GAP, ACK_TIMEOUT, ALIGN_LOSS and CAL_TIMEOUT, which no top-level test
-  reads nonzero, and the epoch wrapping from 7 to 0, which no test reaches
-  because none resets or retrains a side eight times. Seven points of the
+  reads nonzero, and the epoch wrapping from 7 to 0, which `top_epoch_wrap`
+  reaches but, as a listed known issue, stops before it writes its coverage
+  data. Seven points of the
   test plan have no cover item (doc/verification.rst).
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
