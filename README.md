@@ -111,6 +111,7 @@ payload delivered at egress, the lower of the two directions.
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 89.8% of error-free | 80% | `make test` (top_error_soak) |
 | goodput at 1e-6 errors per bit per lane, 506,056 cycles, error bursts and retimer skips | 89.2% of error-free | 80% | `make soak` (top_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
+| tunnel, one receive direction failed (metaframe 256): far side's LINK_FAIL after the failing side's, then cycles to the last transaction ended at the failing and the far side, seeds 1 and 2 | 294 and 294; 117 and 417, 182 and 432 | 638 (two metaframes and 100 cycles); the bound of doc/interface.rst, 174 and 797, 182 and 777 | `make test` (top_one_way_fail) |
 | tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle | 0.980 | 0.90 | `make test` (top_axi_rate_write) |
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle | 1.000 | 0.90 | `make test` (top_axi_rate_read) |
 | tunnel beside full packet load on every channel, W and R beats per cycle (reported) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
@@ -272,26 +273,11 @@ a weakness, with its reason.
   never received, written by a write that completed at `s_axi`. The
   transaction behind it has not been traced yet, so it is not known whether
   the requester or the test is wrong.
-- `top_link_fail_exec` (seeds 1 to 4) follows the specification (a request
-  answered with SLVERR may execute only if it was on the link before the
-  failure, and is never issued after a request accepted after the return),
-  leaves writes to the DECERR and SLVERR regions out of its reference
-  memory, and reaches its set-up on every seed. All four seeds and
-  `top_link_fail_return` fail on the design without the tunnel fence, where
-  such a request is issued after the return. They have not been run against
-  the fence yet.
-- `top_one_way_fail` (both sides) fails on the design without the tunnel
-  fence, where the far side of a side in FAIL raises no LINK_FAIL. It has
-  not been run against the fence yet, so the failure bound of the requester
-  port is not measured.
-- `top_epoch_wrap` fails on the design without the tunnel fence: once the
-  epoch of the reset side is 1 again after eight resets, its requester takes
-  a write response of an earlier epoch and its bound checker stops the run.
-  It has not been run against the fence yet.
-- `top_link_fail_random` (seeds 1 to 4) has not completed a run with its
-  last testbench fix, and `top_fence_link_damage` (`top_fence_idle_lost`,
-  `top_fence_replay_restart`), the two cases of the fence model, has not
-  been run to completion.
+- `top_link_fail_random` (seeds 1 to 4) has not completed a run since its
+  last testbench fix. `top_fence_idle_lost` and `top_fence_replay_restart`,
+  the two cases of the fence model, stop on a testbench fault: the link-word
+  damage of the PHY model acts only on its retimer path, which the test does
+  not enable, so no link word is damaged.
 - The tunnel requester generation has seven values, so a request or a
   response that stayed in a replay buffer across seven failures, with no
   exchange completed between any two of them, would be taken as current.
@@ -304,9 +290,8 @@ a weakness, with its reason.
   unit and top-level bench, 105 of 110 cover points) leaves five cover
   points of the test plan unhit, listed with their reasons in `dv/coverage_known.txt`: the counters
   SEQ_GAP, ACK_TIMEOUT, ALIGN_LOSS and CAL_TIMEOUT, which no top-level test
-  reads nonzero, and the epoch wrapping from 7 to 0, which `top_epoch_wrap`
-  reaches but, as a listed known issue, stops before it writes its coverage
-  data. Seven points of the
+  reads nonzero, and the epoch wrapping from 7 to 0, which `top_epoch_wrap` now
+  reaches (the coverage run has not been repeated since). Seven points of the
   test plan have no cover item (doc/verification.rst).
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
