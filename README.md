@@ -116,6 +116,7 @@ payload delivered at egress, the lower of the two directions.
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 89.8% of error-free | 80% | `make test` (top_error_soak) |
 | goodput at 1e-6 errors per bit per lane, 506,056 cycles, error bursts and retimer skips | 89.2% of error-free | 80% | `make soak` (top_soak) |
 | traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
+| tunnel, one receive direction failed (metaframe 256): far side's LINK_FAIL after the failing side's, then cycles to the last transaction ended at the failing and the far side, seeds 1 and 2 | 294 and 294; 117 and 417, 182 and 432 | 638 (two metaframes and 100 cycles); the bound of doc/interface.rst, 174 and 797, 182 and 777 | `make test` (top_one_way_fail) |
 | tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle | 0.980 | 0.90 | `make test` (top_axi_rate_write) |
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle | 1.000 | 0.90 | `make test` (top_axi_rate_read) |
 | tunnel beside full packet load on every channel, W and R beats per cycle (reported) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
@@ -387,28 +388,22 @@ a weakness, with its reason.
   never received, written by a write that completed at `s_axi`. The
   transaction behind it has not been traced yet, so it is not known whether
   the requester or the test is wrong.
-- `top_link_fail_exec` (seeds 1 to 4) stays listed until its reference
-  model follows the specification (a write answered with SLVERR may have
-  executed only if it reached the far side before the failure, and never
-  once the exchange after the return has completed) and seeds 3 and 4 reach
-  their set-up. Seed 1 passes on the present design.
+- `top_link_fail_random` (seeds 1 to 4) has not completed a run since its
+  last testbench fix. `top_fence_idle_lost` and `top_fence_replay_restart`,
+  the two cases of the fence model, stop on a testbench fault: the link-word
+  damage of the PHY model acts only on its retimer path, which the test does
+  not enable, so no link word is damaged.
 - The tunnel requester generation has seven values, so a request or a
   response that stayed in a replay buffer across seven failures, with no
   exchange completed between any two of them, would be taken as current.
   No test reaches that case.
 - Coverage in `make ci` (97.3% of lines and 98.6% of branches over every
-  unit and top-level bench, 105 of 110 cover points) was measured before the
-  counter tests, the exclusion of the elaboration-time CRC functions and the
-  cover items of the stale REPLAY_START, the lost calendar chunks, the share
-  limit, the reservation wait and counter saturation were added, and has not
-  been measured again. The counters SEQ_GAP, ACK_TIMEOUT, ALIGN_LOSS and
-  CAL_TIMEOUT now read nonzero in `top_seq_gap`, `top_reverse_stall` and
-  `top_align_loss`. Three cover points are listed unhit with their reasons
-  in `dv/coverage_known.txt`: the epoch wrapping from 7 to 0, which no test
-  reaches because none resets or retrains a side eight times, the stale
-  REPLAY_START, which no fault test run so far produced, and the loss of
-  calendar chunk 0. The C2C error recovery rules have no cover item
-  (doc/verification.rst).
+  unit and top-level bench, 105 of 110 cover points) was measured before
+  this release's tests and exclusions were added, and is replaced by the
+  figure of the last `make ci` below. Two cover points are listed unhit with
+  their reasons in `dv/coverage_known.txt`: the stale REPLAY_START, which no
+  fault test run so far produced, and the loss of calendar chunk 0. The C2C
+  error recovery rules have no cover item (doc/verification.rst).
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
   no repeated rows. A retrain or freeze is checked only when it comes early
