@@ -383,16 +383,17 @@ a weakness, with its reason.
   `top_link_fail_inflight` seed 1 saw 6 and 5 such requests with the far
   memories 15% ready. Dropping the unissued requests of the completer when
   its far generation changes, as a peer reset does, is not built.
-- `top_link_fail_inflight` seed 2 fails: after the link returns, its
-  reference memory expects four bytes of one direction that the far memory
-  never received, written by a write that completed at `s_axi`. The
-  transaction behind it has not been traced yet, so it is not known whether
-  the requester or the test is wrong.
-- `top_link_fail_random` (seeds 1 to 4) has not completed a run since its
-  last testbench fix. `top_fence_idle_lost` and `top_fence_replay_restart`,
-  the two cases of the fence model, stop on a testbench fault: the link-word
-  damage of the PHY model acts only on its retimer path, which the test does
-  not enable, so no link word is damaged.
+- `top_epoch_wrap` fails: once the epoch of side a is 1 again after eight
+  resets of that side, its requester takes a write response of an earlier
+  epoch with the same number, and the requester's checker stops the run on
+  a write response with no open write. The epoch and the requester
+  generation are three bits each, and the path by which that response
+  survived the eight resets has not been traced.
+- `top_fence_idle_lost` and `top_fence_replay_restart`, the two cases of the
+  fence model, stop on a testbench fault: the link-word damage of the PHY
+  model acts only on its retimer path, which the test does not enable, so no
+  link word is damaged. Enabling that path before link-up stops the link
+  from coming up in these tests, which has not been analysed.
 - The tunnel requester generation has seven values, so a request or a
   response that stayed in a replay buffer across seven failures, with no
   exchange completed between any two of them, would be taken as current.
