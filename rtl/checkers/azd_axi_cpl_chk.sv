@@ -39,6 +39,8 @@ module azd_axi_cpl_chk (
     input logic [1:0] rresp,
     input logic rlast,
     input logic peer_reset,
+    input logic gen_new,
+    input logic fence,
     input logic [4:0] head_pop,
     input logic [15:0] head_eop,
     input logic take_hdr,
@@ -258,13 +260,26 @@ module azd_axi_cpl_chk (
 
   // responses are written only with room
   a_queue_room :
-  assert property (pq_wr_valid |-> pq_wr_ready && !peer_reset);
+  assert property (pq_wr_valid |-> pq_wr_ready && !fence);
+
+  // a fence takes nothing from the link and issues nothing in its own cycle
+  a_fence_holds :
+  assert property (fence |-> !take_hdr && !take_beat && head_pop == 5'd0);
+
+  a_fence_issue :
+  assert property (fence |=> !$rose(awvalid) && !$rose(arvalid));
 
   c_full_outstanding :
   cover property (outstanding == MaxOutstanding);
 
   c_peer_reset_busy :
   cover property (peer_reset && outstanding > 0);
+
+  c_gen_new_busy :
+  cover property (gen_new && outstanding > 0);
+
+  c_gen_new_open :
+  cover property (gen_new && pkt_open);
 
 endmodule
 
@@ -309,6 +324,8 @@ bind azd_axi_cpl azd_axi_cpl_chk u_axi_cpl_chk (
     .rresp(m_axi_rresp),
     .rlast(m_axi_rlast),
     .peer_reset(lm_peer_reset),
+    .gen_new(cp_gen_new),
+    .fence(cp_fence),
     .head_pop(cp_pop),
     .head_eop(cp_head_eop),
     .take_hdr(cp_take_hdr),

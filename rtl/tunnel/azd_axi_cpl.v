@@ -231,6 +231,17 @@ module azd_axi_cpl (
       .pb_tag({AZD_HDR_TAG_W{1'b0}})
   );
 
+  // a new generation of the far requester ends every request of the old one that is not issued,
+  // as a peer reset does, but the link stream goes on, so the open packet is read and dropped
+  reg [AZD_HDR_GEN_W-1:0] cp_far_gen_q;
+  wire cp_gen_new = (rr_far_gen != cp_far_gen_q);
+  wire cp_fence = lm_peer_reset || cp_gen_new;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cp_far_gen_q <= {AZD_HDR_GEN_W{1'b0}};
+    else cp_far_gen_q <= rr_far_gen;
+  end
+
   // parser: a header and address, or one write data beat, per cycle
   reg cp_in_data;
   reg cp_drop;
@@ -241,10 +252,10 @@ module azd_axi_cpl (
   wire [AZD_WORD_W-1:0] cp_hdr = cp_head[0+:AZD_WORD_W];
   wire [ADDR_W-1:0] cp_addr = cp_head[AZD_WORD_W+:ADDR_W];
   wire cp_take_hdr = !cp_in_data && (cp_avail >= 5'd2) &&
-      (rq_count < RQ_DEPTH[RQ_PTR_W:0]) && !lm_peer_reset;
+      (rq_count < RQ_DEPTH[RQ_PTR_W:0]) && !cp_fence;
   wire cp_take_beat = cp_in_data && (cp_avail >= BEAT_WORDS[N_W-1:0]) &&
       (cp_drop || (wf_count < WF_DEPTH[WF_PTR_W:0])) &&
-      !lm_peer_reset;
+      !cp_fence;
   wire cp_hdr_write = cp_hdr[HDR_WRITE];
 
   // a request meant for an earlier epoch of this side, sent in an earlier epoch of the far side,
@@ -267,6 +278,8 @@ module azd_axi_cpl (
       cp_in_data <= 1'b0;
       cp_drop <= 1'b0;
       cp_beats_left <= {LEN_W + 1{1'b0}};
+    end else if (cp_gen_new) begin
+      cp_drop <= 1'b1;
     end else if (cp_take_hdr) begin
       cp_in_data <= cp_hdr_write;
       cp_drop <= cp_hdr_stale;
@@ -305,7 +318,7 @@ module azd_axi_cpl (
   // issue: the head goes to AW or AR once its register is free, within the outstanding limit
   wire is_aw_free = !m_axi_awvalid || m_axi_awready;
   wire is_ar_free = !m_axi_arvalid || m_axi_arready;
-  wire is_go = (rq_count != 0) && (tr_count < SLOTS[OUT_W-1:0]) && !lm_peer_reset &&
+  wire is_go = (rq_count != 0) && (tr_count < SLOTS[OUT_W-1:0]) && !cp_fence &&
       (rq_head_write ? is_aw_free : is_ar_free);
   wire is_aw = is_go && rq_head_write;
   wire is_ar = is_go && !rq_head_write;
@@ -315,7 +328,7 @@ module azd_axi_cpl (
       rq_rd <= {RQ_PTR_W{1'b0}};
       rq_wr <= {RQ_PTR_W{1'b0}};
       rq_count <= {RQ_PTR_W + 1{1'b0}};
-    end else if (lm_peer_reset) begin
+    end else if (cp_fence) begin
       rq_rd <= {RQ_PTR_W{1'b0}};
       rq_wr <= {RQ_PTR_W{1'b0}};
       rq_count <= {RQ_PTR_W + 1{1'b0}};
@@ -398,7 +411,7 @@ module azd_axi_cpl (
       wf_rd <= {WF_PTR_W{1'b0}};
       wf_wr <= {WF_PTR_W{1'b0}};
       wf_count <= {WF_PTR_W + 1{1'b0}};
-    end else if (lm_peer_reset) begin
+    end else if (cp_fence) begin
       wf_rd <= {WF_PTR_W{1'b0}};
       wf_wr <= {WF_PTR_W{1'b0}};
       wf_count <= {WF_PTR_W + 1{1'b0}};
@@ -422,11 +435,11 @@ module azd_axi_cpl (
   reg [LEN_W-1:0] wl_beat;
 
   // data of a write may leave once its address is issued, so a memory that waits for WVALID before
-  // AWREADY never deadlocks; after a new epoch the writes already issued finish with empty strobes
+  // AWREADY never deadlocks; after a fence the writes already issued finish with empty strobes
   wire wl_head_len_last = (wl_beat == wl_mem[wl_rd]);
   wire wd_zero = (wl_zero != 0);
   wire wd_ready = (wl_count != 0) && (wd_zero || (wf_count != 0));
-  wire wd_load = (!m_axi_wvalid || m_axi_wready) && wd_ready && !lm_peer_reset;
+  wire wd_load = (!m_axi_wvalid || m_axi_wready) && wd_ready && !cp_fence;
   wire wd_done = wd_load && wl_head_len_last;
   assign wf_pop = wd_load && !wd_zero;
 
@@ -455,7 +468,7 @@ module azd_axi_cpl (
       if (wd_done) wl_rd <= wl_rd + 1'b1;
       wl_count <= wl_count + {{SLOT_W{1'b0}}, is_aw} - {{SLOT_W{1'b0}}, wd_done};
       if (wd_load) wl_beat <= wl_head_len_last ? {LEN_W{1'b0}} : wl_beat + 1'b1;
-      if (lm_peer_reset) wl_zero <= wl_count;
+      if (cp_fence) wl_zero <= wl_count;
       else if (wd_done && wd_zero) wl_zero <= wl_zero - 1'b1;
     end
   end
@@ -545,13 +558,13 @@ module azd_axi_cpl (
   wire [ECHO_W-1:0] bl_echo = tr_echo[bl_slot];
 
   // responses to the transmit queue; a read packet is never broken by a write response, and
-  // one already started is finished after a new epoch, because the queue cannot drop half a
+  // one already started is finished after a fence, because the queue cannot drop half a
   // packet and the far requester discards it by its tag
   reg rs_open;
   wire bc_have = (bc_count != 0);
   wire rc_have = (rc_count != 0);
   wire rs_b_want = bc_have && !bl_stale;
-  wire rs_send_ok = pq_wr_ready && !lm_peer_reset;
+  wire rs_send_ok = pq_wr_ready && !cp_fence;
   wire rs_b_send = rs_b_want && rs_send_ok && !rs_open;
 
   // a beat waits for the next one unless it ends its read, since only the next beat's ID
@@ -632,7 +645,7 @@ module azd_axi_cpl (
       tr_count <= tr_count + {{SLOT_W{1'b0}}, is_go} - {{SLOT_W{1'b0}}, bl_done} -
           {{SLOT_W{1'b0}}, rl_done};
       if (rs_r_go) rs_open <= !rs_r_end;
-      if (lm_peer_reset) tr_stale <= tr_valid;
+      if (cp_fence) tr_stale <= tr_valid;
       if (bl_done) begin
         tr_valid[bl_slot] <= 1'b0;
         if (ls_tail[bl_list] == bl_slot) ls_busy[bl_list] <= 1'b0;

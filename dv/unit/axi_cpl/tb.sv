@@ -4,6 +4,7 @@ module tb;
 
   localparam int Words = 16;
   localparam longint unsigned StaleBase = 64'h30_0000;
+  localparam longint unsigned OldGenBase = 64'h28_0000;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -234,6 +235,12 @@ module tb;
     stale_count++;
   endfunction
 
+  // a request of the old generation, issued or not when the generation changes; untracked
+  function automatic void add_old(bit write, int id, int len, longint unsigned addr, int gen);
+    add_request(write, id, len, addr, {peer_epoch, 3'(gen)}, 0);
+    void'(sent.pop_back());
+  endfunction
+
   // beats: a burst word opens each burst of at most 32 words and closes the one before
   int burst_left;
   bit burst_open;
@@ -319,6 +326,7 @@ module tb;
     int id;
     int beat;
     bit last;
+    bit old;
   } r_beat_t;
   req_t b_queue  [$];
   req_t r_queue  [$];
@@ -327,6 +335,17 @@ module tb;
   r_beat_t r_driven;
   int r_last_id;
   int   w_beat;
+
+  // mode 5: the memory stalls until the far generation changes, and no request of the old
+  // generation may be presented after the change
+  bit stall;
+  bit ar_hold;
+  bit gen_check;
+  int old_zero_beats;
+  int old_live_beats;
+  function automatic bit old_gen_addr(longint unsigned a);
+    return a >= OldGenBase && a < StaleBase;
+  endfunction
 
   function automatic int pick_read();
     int cand[$];
@@ -345,6 +364,11 @@ module tb;
       // write data may arrive once its address is presented, before AWREADY
       if (awvalid && !aw_hold) aw_pres.push_back('{write: 1, id: awid, len: awlen, addr: awaddr, tag: 0});
       aw_hold <= awvalid && !awready;
+      ar_hold <= arvalid && !arready;
+      if (gen_check && awvalid && !aw_hold && old_gen_addr(awaddr))
+        fail($sformatf("write of the old generation issued after the change: %h", awaddr));
+      if (gen_check && arvalid && !ar_hold && old_gen_addr(araddr))
+        fail($sformatf("read of the old generation issued after the change: %h", araddr));
       if ((awvalid && awaddr >= StaleBase) || (arvalid && araddr >= StaleBase))
         fail($sformatf("refused request issued: AW %0d %h, AR %0d %h", awvalid, awaddr, arvalid,
                        araddr));
@@ -363,6 +387,9 @@ module tb;
         if (aw_pres.size() == 0) fail("W before AW");
         head = aw_pres[0];
         old  = line(head.addr + 64 * w_beat);
+        if (old_gen_addr(head.addr))
+          if (wstrb == 0) old_zero_beats++;
+          else old_live_beats++;
         for (int i = 0; i < 64; i++) if (wstrb[i]) old[8*i+:8] = wdata[8*i+:8];
         memory[head.addr+64*w_beat] = old;
         if (wlast != (w_beat == head.len)) fail("WLAST misplaced");
@@ -385,7 +412,7 @@ module tb;
         bresp <= 2'(b_queue[0].id);
         void'(b_queue.pop_front());
       end
-      if (rvalid && rready) r_order.push_back(r_driven);
+      if (rvalid && rready && !r_driven.old) r_order.push_back(r_driven);
       if (!rvalid || rready) begin
         if (r_queue.size() > 0 && $urandom_range(999) < ready_permille) begin
           int k;
@@ -397,7 +424,12 @@ module tb;
           rdata <= line(r_queue[k].addr + 64 * beat);
           rresp <= 2'(beat);
           rlast <= (beat == r_queue[k].len);
-          r_driven = '{id: r_queue[k].id, beat: beat, last: beat == r_queue[k].len};
+          r_driven = '{
+              id: r_queue[k].id,
+              beat: beat,
+              last: beat == r_queue[k].len,
+              old: old_gen_addr(r_queue[k].addr)
+          };
           r_last_id = r_queue[k].id;
           if (beat == r_queue[k].len) begin
             r_queue.delete(k);
@@ -410,9 +442,9 @@ module tb;
       rvalid <= 0;
       w_beat = 0;
     end
-    awready <= $urandom_range(999) < ready_permille;
-    wready <= $urandom_range(999) < ready_permille;
-    arready <= $urandom_range(999) < ready_permille;
+    awready <= !stall && $urandom_range(999) < ready_permille;
+    wready <= !stall && $urandom_range(999) < ready_permille;
+    arready <= !stall && $urandom_range(999) < ready_permille;
     pq_wr_ready <= $urandom_range(999) < queue_permille;
   end
 
@@ -587,9 +619,15 @@ module tb;
            ));
   endtask
 
+  longint unsigned hold[$];
+  bit hold_sop[$];
+  bit hold_eop[$];
+
   initial begin
     int seed;
     int reads_only;
+    int old_gen;
+    int new_gen;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
     if (!$value$plusargs("ready_permille=%d", ready_permille)) ready_permille = 1000;
@@ -607,14 +645,34 @@ module tb;
     cw_seg_v = 0;
     peer_reset = 0;
     stale_count = 0;
+    stall = 0;
+    gen_check = 0;
+    old_zero_beats = 0;
+    old_live_beats = 0;
     own_epoch = (mode == 4) ? 3'd6 : 3'd0;
     peer_epoch = (mode == 3) ? 3'd1 : 3'd3;
     far_gen = 3'(1 + $urandom_range(6));
     // the reads of mode 2 see the lines the writes leave, so the writes come first
-    count = (mode == 0) ? 300 : (mode == 3) ? 150 : (mode == 4) ? 200 : 64;
+    count = (mode == 0) ? 300 : (mode == 3) ? 150 : (mode == 4) ? 200 : (mode == 5) ? 80 : 64;
     in_packet = 0;
     new_seen = 0;
     reset_cycle = 0;
+    if (mode == 5) begin
+      // old generation: a write and a read issued and held by the memory, a read waiting behind
+      // the read, and a write whose header is parsed while the rest of its data comes after the
+      // change
+      stall = 1;
+      old_gen = far_gen;
+      add_old(1, 7, 3, OldGenBase, old_gen);
+      add_old(0, 7, 2, OldGenBase + 64'h1000, old_gen);
+      add_old(0, 6, 1, OldGenBase + 64'h2000, old_gen);
+      add_old(1, 7, 9, OldGenBase + 64'h3000, old_gen);
+      for (int k = 0; k < 7 * 9; k++) begin
+        hold.push_front(stream.pop_back());
+        hold_sop.push_front(stream_sop.pop_back());
+        hold_eop.push_front(stream_eop.pop_back());
+      end
+    end else
     for (int i = 0; i < count; i++) begin
       bit write;
       int len;
@@ -630,6 +688,44 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1;
     repeat (3) @(posedge clk);
+    if (mode == 5) begin
+      while (stream.size() > 0 || burst_open) begin
+        @(posedge clk);
+        if (cpl_room) begin
+          next_beat();
+          cw_valid <= 1;
+        end else begin
+          cw_valid <= 0;
+          cw_seg_v <= 0;
+        end
+      end
+      @(posedge clk);
+      cw_valid <= 0;
+      cw_seg_v <= 0;
+      repeat (60) @(posedge clk);
+      if (!(awvalid && old_gen_addr(awaddr) && arvalid && old_gen_addr(araddr)))
+        fail($sformatf("old generation write and read not held on m_axi before the change: AW %0d %h, AR %0d %h", awvalid, awaddr, arvalid, araddr));
+
+      // new generation: the rest of the cut write, an old header replayed, then new requests
+      do new_gen = 1 + $urandom_range(6); while (new_gen == old_gen);
+      far_gen <= 3'(new_gen);
+      @(posedge clk);
+      gen_check <= 1;
+      stall <= 0;
+      while (hold.size() > 0) begin
+        stream.push_back(hold.pop_front());
+        stream_sop.push_back(hold_sop.pop_front());
+        stream_eop.push_back(hold_eop.pop_front());
+      end
+      add_old(0, 7, 4, OldGenBase + 64'h4000, old_gen);
+      for (int i = 0; i < count; i++) begin
+        bit write;
+        write = (i == 0) ? 1 : $urandom_range(1);
+        add_request(write, $urandom_range(7), $urandom_range(20),
+                    (write ? 64'h0 : 64'h10_0000) + 64'h1000 * $urandom_range(15
+                    ) + 64 * $urandom_range(7), {peer_epoch, 3'(new_gen)});
+      end
+    end
     while (stream.size() > 0 || burst_open) begin
       @(posedge clk);
       peer_reset <= 0;
@@ -710,6 +806,17 @@ module tb;
       fail("write data rate below 0.9 beats per cycle");
     if (mode == 2 && 1000 * r_beats / (r_last_cycle - r_first + 1) < 900)
       fail("read data rate below 0.9 beats per cycle");
+    if (mode == 5) begin
+      if (!gen_check) fail("no generation change happened");
+      if (old_live_beats + old_zero_beats != 4 || old_zero_beats == 0)
+        fail($sformatf("issued write of the old generation: %0d live and %0d empty beats",
+                       old_live_beats, old_zero_beats));
+      for (int b = 0; b <= 9; b++)
+        if (memory.exists(OldGenBase + 64'h3000 + 64 * b))
+          fail($sformatf("beat %0d of the cut write of the old generation written", b));
+      $display("generation %0d to %0d, old write finished with %0d live and %0d empty beats",
+               old_gen, new_gen, old_live_beats, old_zero_beats);
+    end
     if (mode == 4) begin
       if (stale_count == 0) fail("no request to refuse");
       $display("%0d requests refused", stale_count);
