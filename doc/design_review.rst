@@ -6,7 +6,7 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
-D1 to D9 come from a review of the landed D2D design, and D10 to D15 from
+D1 to D9 come from a review of the landed D2D design, and D10 to D16 from
 the work on the tunnel at failures and resets and on the doorbell buffer.
 
 .. list-table::
@@ -318,3 +318,15 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        buffer, and responses whose tag is not the present one are dropped
        where they enter it.
      - axi_req_link_fail, axi_req_far_fail, rxbuf_tag_random
+   * - D16
+     - A request that the far completer had parsed before a link failure and
+       that waited for AWREADY or ARREADY was issued after the link was up
+       again, although the requester had ended it with SLVERR.
+       top_link_fail_inflight seed 1 saw 6 and 5 such requests with the
+       memories 15% ready.
+     - data integrity
+     - The completer drops every unissued request and issued write data, as
+       at a peer reset, in the cycle after it takes the new generation of the
+       far requester, and reads and drops the rest of a write packet already
+       started.
+     - cpl_gen_change, cpl_gen_change_b, top_link_fail_inflight

@@ -331,10 +331,12 @@ once, and never after the link is up again and the exchange has completed:
 * before the far completer takes the new generation, when the far side had
   received it. That is at most one request round trip after the link is up
   again on both sides (158 beats at 32 blocks of skew, measured by ``make test``,
-  top_fc_loop) plus one retry timeout per exchange beat lost to an error. A
-  request that the far completer had already parsed and that waits for
-  AWREADY or ARREADY of the far memory can be issued later than that, and
-  it is issued once.
+  top_fc_loop) plus one retry timeout per exchange beat lost to an error.
+  The completer takes the new generation in the cycle after its receiver
+  accepts the REPLAY_START, before the first replayed beat. A request that
+  it had issued by then stays issued, and every request of the old
+  generation that it still holds unissued is dropped in that cycle, even
+  one that waits for AWREADY or ARREADY of the far memory.
 
 Packet channels and doorbells are replayed across the failure without loss,
 and requests accepted after the link is up again carry the new generation
@@ -424,12 +426,15 @@ packet is open.
 
 The completer tags every response with the epoch and tag of its request.
 When the far side is reset, the completer drops the requests of the old
-epoch that it has not issued. A request of an earlier generation of the far
-requester is read from the link and dropped with its data beats, without a
-response. Requests already issued are finished on ``m_axi`` and their
-responses are discarded. A write whose data had not all arrived is finished
-with the missing beats sent with WSTRB all zero, so no byte is written that
-was not sent. From then on the completer refuses every request whose EPOCH
+epoch that it has not issued, and the request words still in its input
+buffer. When it takes a new generation of the far requester, it drops the
+requests it has not issued in the same way but keeps reading the link, and
+the rest of a write packet already started is read and dropped. A request
+of an earlier generation of the far requester is read from the link and
+dropped with its data beats, without a response. Requests already issued
+are finished on ``m_axi`` and their responses are discarded. A write whose
+data had not all been sent on ``m_axi`` is finished with the remaining
+beats sent with WSTRB all zero, so no byte is written that was not sent. From then on the completer refuses every request whose EPOCH
 is not its own epoch, whose tag names a far epoch other than the one the
 far side now sends, or whose generation is not the one its receiver took
 with the last accepted REPLAY_START, without issuing it.

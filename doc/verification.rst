@@ -148,7 +148,12 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                ``m_axi`` and every request of the new epoch is answered, and
                requests meant for an earlier epoch of the completer's side or
                sent in an earlier epoch of the far side mixed into the stream,
-               none of which reaches ``m_axi``, and each of these with a
+               none of which reaches ``m_axi``, and a new generation of the
+               far requester while a stalled memory holds requests of the old
+               one (``cpl_gen_change``): no request of the old generation is
+               presented on ``m_axi`` after it, a write whose data is cut by
+               it is dropped whole, and the requests that follow are
+               answered, and each of these with a
                memory that interleaves the read data of up to 4, 8 or 32
                reads (``+interleave=N``): every beat leaves in ``m_axi``
                order with its OFFSET, END and packet ends as the link format

@@ -374,13 +374,6 @@ top-level test with its data checked.
 Each line is a feature not yet built, a missed target, a test that fails or
 a weakness, with its reason.
 
-- A request that the far completer had already read from the link before a
-  link failure, and that waits there for AWREADY or ARREADY of a slow far
-  memory, can still be issued after the link is up again, once. The
-  specification states this window (doc/interface.rst, requester port).
-  `top_link_fail_inflight` seed 1 saw 6 and 5 such requests with the far
-  memories 15% ready. Dropping the unissued requests of the completer when
-  its far generation changes, as a peer reset does, is not built.
 - `top_link_fail_inflight` seed 2 fails: after the link returns, its
   reference memory expects four bytes of one direction that the far memory
   never received, written by a write that completed at `s_axi`. The
