@@ -376,13 +376,6 @@ top-level test with its data checked.
 Each line is a feature not yet built, a missed target, a test that fails or
 a weakness, with its reason.
 
-- A request that the far completer had already read from the link before a
-  link failure, and that waits there for AWREADY or ARREADY of a slow far
-  memory, can still be issued after the link is up again, once. The
-  specification states this window (doc/interface.rst, requester port).
-  `top_link_fail_inflight` seed 1 saw 6 and 5 such requests with the far
-  memories 15% ready. Dropping the unissued requests of the completer when
-  its far generation changes, as a peer reset does, is not built.
 - `top_epoch_wrap` fails: once the epoch of side a is 1 again after eight
   resets of that side, its requester takes a write response of an earlier
   epoch with the same number, and the requester's checker stops the run on
