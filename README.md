@@ -288,6 +288,8 @@ is the core area of the floorplan. Each row passed every check of
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `azd_lane_tx`, every lane of both builds | `LANE` 0 | 8,592 | not recorded | +853 ps | +23 ps | +1716 ps | +24 ps | `make pnr PNR_UNITS=azd_lane_tx` (RTL before commit c16b176, commit not recorded) |
 | `azd_lane_rx`, every lane of both builds | `LANE` 0 | 6,200 | 2,210 µm² | +1426 ps | +28 ps | +1749 ps | +25 ps | `make pnr PNR_UNITS=azd_lane_rx` (commit c16b176) |
+| `azd_retry_rx` | D2D | 6,570 | 1,990 µm² | +842 ps | +27 ps | +986 ps | +31 ps | `make pnr PNR_UNITS=azd_retry_rx` (commit c16b176, before the requester generation was added to the unit) |
+| `azd_link_mgr` | D2D, 16 lanes | 2,923 | 704 µm² | +1291 ps | +30 ps | +1647 ps | +27 ps | `make pnr PNR_UNITS=azd_link_mgr` (commit c16b176, before FAIL was reported as STATE down) |
 
 The units below have not been run through the flow yet. Their cells are
 those of the C2C synthesis (commit c16b176) where the unit is part of C2C,
@@ -295,8 +297,6 @@ and of the D2D synthesis (commit 3ef4be4) otherwise.
 
 | Unit | Parameters | Cells after synthesis | Run |
 | --- | --- | --- | --- |
-| `azd_retry_rx` | D2D | 5,480 | `make pnr PNR_UNITS=azd_retry_rx` |
-| `azd_link_mgr` | D2D, 16 lanes | 4,127 | `make pnr PNR_UNITS=azd_link_mgr` |
 | `azd_fc` | D2D | 8,646 | `make pnr PNR_UNITS=azd_fc` |
 | `azd_oob_fc_rx` | C2C only | below 6,865 | `make pnr PNR_UNITS=azd_oob_fc_rx` |
 | `azd_oob_fc_tx` | C2C only | below 6,865 | `make pnr PNR_UNITS=azd_oob_fc_tx` |
@@ -425,7 +425,9 @@ a weakness, with its reason.
   case with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
-- Place and route has passed for `azd_lane_tx` and `azd_lane_rx` only. The
+- Place and route has passed for `azd_lane_tx`, `azd_lane_rx`, `azd_retry_rx`
+  and `azd_link_mgr` only, the last two on their RTL before this release's
+  changes to them. The
   other units are listed as not run in the place and route tables, and
   `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`, `azd_rx_lists` and the
   AXI tunnel units have no configuration below 40,000 cells yet, because
