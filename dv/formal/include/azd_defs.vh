@@ -38,6 +38,11 @@ localparam integer AZD_AXI_MAX_OUTSTANDING = 32;
 
 // doorbell
 localparam integer AZD_DB_W = 64;
+localparam integer AZD_MSG_DEPTH = 512;
+// headroom of 12 + 12 + 255 + 20 beats holds for every unacknowledged limit, one message a beat
+localparam integer AZD_MSG_HEADROOM = 299;
+localparam integer AZD_MSG_XOFF = AZD_MSG_DEPTH - AZD_MSG_HEADROOM - 1;
+localparam integer AZD_MSG_XON = 160;
 
 // apb
 localparam integer AZD_APB_ADDR_W = 12;
