@@ -395,10 +395,11 @@ a weakness, with its reason.
   No test reaches that case.
 - Coverage in `make ci` (97.3% of lines and 98.6% of branches over every
   unit and top-level bench, 105 of 110 cover points) was measured before
-  this release's tests and exclusions were added, and is replaced by the
-  figure of the last `make ci` below. Two cover points are listed unhit with
+  this release's tests and exclusions were added, and has not been measured
+  again on the present tree. Three cover points are listed unhit with
   their reasons in `dv/coverage_known.txt`: the stale REPLAY_START, which no
-  fault test run so far produced, and the loss of calendar chunk 0. The C2C
+  fault test run so far produced, the loss of calendar chunk 0, and the epoch
+  wrapping from 7 to 0, which only the failing `top_epoch_wrap` reaches. The C2C
   error recovery rules have no cover item (doc/verification.rst).
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
