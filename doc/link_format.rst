@@ -80,7 +80,8 @@ Retimers may add or drop skip words anywhere on a lane. The receiver removes
 a block as a skip when its 67 bits differ in at most one bit from either form
 of the skip block, which is inversion bit 0, framing 10 and the skip word, or
 inversion bit 1, framing 10 and the inverted skip word. A skip block with a
-single bit error anywhere is therefore still removed. Payload and diagnostic
+single bit error anywhere is therefore still removed, and FRAMING does not
+count it, even when the bit in error is a framing bit. Payload and diagnostic
 words are scrambled, so one of them comes that close only by chance, and
 sync and scrambler-state words differ from both forms in at least three bits.
 A single bit error cannot turn an idle control word into a skip word, since
@@ -88,8 +89,9 @@ the idle word is scrambled on the wire.
 
 The receiver counts metaframe positions in the words that remain, so a
 metaframe is ``L - 1`` words from sync to sync on the receive side, with the
-diagnostic word at position ``L - 2``. Up to four skip words are removed in
-one metaframe with no other effect. The fifth counts as one miss of the
+diagnostic word at position ``L - 2``. Up to four skip words, the
+metaframe's own included, are removed in one metaframe with no other effect,
+so a retimer may add three. The fifth counts as one miss of the
 metaframe lock, the count restarts, and the sync slot of that metaframe then
 counts neither as a hit nor as a miss.
 
@@ -123,9 +125,9 @@ Bits   Field     Meaning
 =====  ========  =====================================================
 
 Every lane of a side sends the same fields in the same row. The receiver
-takes them from the lowest-numbered lane of its map whose diagnostic word
-passed CRC32, and ignores a row in which none did. HEALTH bits 15:8 are 0 in
-C2C. The use of the fields is described in :doc:`operation`.
+takes them from the lowest-numbered lane whose diagnostic word passed CRC32,
+in the receive map or not, and ignores a row in which none did. HEALTH bits
+15:8 are 0 in C2C. The use of the fields is described in :doc:`operation`.
 
 Scrambler
 ---------
@@ -152,7 +154,8 @@ Lane             Seed                 First keystream word  State after it
 
 The receiver compares each scrambler-state word with its running
 descrambler state. A word whose framing bits are not 10 or whose type is not
-the scrambler-state type is never loaded. Otherwise the word is loaded when
+the scrambler-state type is never loaded and counts as a mismatch.
+Otherwise the word is loaded when
 the lane is not metaframe-locked, when the lane's bad scrambler state is set,
 or when the word differs from the running state in more than four bits. A
 word that differs in one to four bits is taken as a damaged copy of the
@@ -334,6 +337,8 @@ coverage            burst or idle word: the data words after the previous
                     with bits 23:0 zero
 ==================  ========================================================
 
+A block with framing bits 00 or 11 enters the accumulation as a data word, so
+a framing error on a control word also fails the next burst or idle word.
 Link words are transparent to the accumulation, so the next burst or idle
 word covers the data before and after them. A link word of type REPLAY_START
 that passes its CRC24 restarts the accumulation, and the next burst or idle
