@@ -65,6 +65,12 @@ In D2D the two sides then exchange their next expected sequence numbers with
 SEQ_SYNC link beats before any replay or new beat, as described in
 :doc:`retry`. Both ends restart the CRC24 accumulation at link-up.
 
+In D2D a lane that is dead at bring-up keeps the side that receives on it in
+LOCK for the full 16 metaframes. That side then requests the 8-lane map and
+leaves LOCK only once the far transmitter echoes it, and the far side cannot
+enter UP before then. The longest time from
+CTRL.LINK_EN or the end of reset to UP with lanes dead has not been measured.
+
 A side in UP whose far side reports STATE down or retrain returns to
 EXCHANGE and stops sending numbered beats. Its own receive direction keeps
 its lock and alignment.
@@ -132,15 +138,23 @@ metaframes, so that T sees the drop before a request with another HEALTH
 vector. Without the wait, T could adopt the old map after the new HEALTH was
 already on the wire, and the two sides would use different lanes.
 
+T adopts a new HEALTH vector only when MAP_REQ rises, because MAP_ECHO is one
+bit and cannot tell two 8-lane maps apart. A retrain leaves MAP_REQ and the
+requested map as they are until LOCK decides. LOCK then keeps a pending
+request when every lane of its map is healthy and the retrain was not
+requested through CTRL.RETRAIN, and drops it otherwise. A move from one
+8-lane map to another therefore passes through MAP_REQ 0, T's return to the
+16-lane map and the six-metaframe wait before the new request.
+
 A stuck lane is detected within 64 blocks by its block lock, the report and
 the adoption take at most two metaframes, and the switch happens at the
 third boundary at most. With one replay round trip traffic resumes well
 inside eight metaframes. The replay buffer, sequence numbers and commit
 point are kept, so no beat and no AXI transaction is lost.
 
-The fields of the far side are taken from the lowest lane whose diagnostic
-word passed CRC32, whether or not that lane belongs to the receive map, so the
-exchange goes on when every lane of an old map has failed.
+The fields of the far side can come from a lane outside the receive map
+(:doc:`link_format`), so the exchange goes on when every lane of an old map
+has failed.
 
 An alignment loss in UP does not retrain at once. A stuck lane can overflow
 the deskew FIFOs within about 30 cycles, before its block lock drops after
@@ -215,7 +229,9 @@ new peer epoch          link mgr    PEER_RESET        peer reset handling
 EOP with error          parser      ERR_PKTS          packet carries the flag
 ======================  ==========  ================  ==========================
 
-An unhealthy lane leads to a degrade or a retrain as described above. A beat
+An unhealthy lane leads to a degrade or a retrain as described above. A fall
+of ``phy_rx_lock`` also drops the lane's block lock and metaframe lock, which
+count BLOCK_LOCK_LOSS and MF_LOCK_LOSS when the lane held them. A beat
 error in D2D discards everything after the commit point and asks for a
 replay. The calendar bits of the failing word are ignored until the next
 good word with the reset-calendar bit set.
