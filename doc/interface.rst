@@ -232,7 +232,9 @@ The requester accepts a request only when both of these hold:
 Otherwise AWREADY or ARREADY stays low. The reservation is what keeps the
 response channel free of flow control, so responses keep flowing when every
 packet channel is at XOFF. Its size per transaction is given in
-:doc:`link_format`. ARREADY depends on ARLEN, because the reservation of a
+:doc:`link_format`. The room is released as responses are read from the
+buffer into the B and R output queues of two entries each, ahead of BREADY
+and RREADY. ARREADY depends on ARLEN, because the reservation of a
 read does. A transaction stays outstanding until its last response beat has
 been accepted on ``s_axi``. WREADY stays low until the write address of that
 data has been accepted, which AXI4 allows. A write address and a read
@@ -633,8 +635,10 @@ QUANTUM[c]          11:0     256          quantum of channel ``c`` in bytes,
 
 QUANTUM[c] is at ``0x400 + 4c`` for channels 0 to 66. In C2C the RETRY,
 RETRY_TIMEOUT, ACK_TIMEOUT and PROTO_THRESH registers hold their values and
-have no effect. Values outside the ranges above are reserved. The derivation
-of every threshold and its reset value is in :doc:`flow_control`.
+have no effect. Values outside the ranges above are reserved. BURST.MIN is
+ignored while CTRL.BURST_MIN_EN is 0, and CTRL.BURST_MIN_EN must be 0 while
+BURST.SHORT is above BURST.MAX / 2, since no BurstMin is legal then. The
+derivation of every threshold and its reset value is in :doc:`flow_control`.
 
 Writes to configuration take effect as follows:
 
@@ -651,7 +655,8 @@ Writes to configuration take effect as follows:
 * A write of 1 to CTRL.RETRAIN starts a retrain when CTRL.LINK_EN is 1 and
   is ignored otherwise.
 * Clearing CTRL.LINK_EN takes the link down as a retrain does, keeping the
-  epoch, sequence numbers and replay buffer. Setting it brings the link up.
+  epoch, sequence numbers and replay buffer. It counts no RETRAIN and raises
+  no RETRAIN interrupt. Setting it brings the link up.
 
 Status fields
 ~~~~~~~~~~~~~
@@ -683,7 +688,7 @@ XON_STATUS2                2:0    the same for channels 64 to 66
 =========================  =====  ==============================================
 
 Every status field reads 0 in reset. Lane vectors have bits 15:8 zero in
-C2C.
+C2C, and LINK_STATUS.TX_MAP8 and RX_MAP8 read 1.
 
 Counters
 ~~~~~~~~
@@ -692,7 +697,7 @@ Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits and saturates at all
 ones. Counters 0 to 18 count the cycles in which their event occurs, and for
 a per-lane event a cycle counts once however many lanes report it. Counters
 19 to 21 count packets: each adds the number of ports that report the event
-in a cycle, up to three. A write of any value clears a counter. If events
+in a cycle, up to two. A write of any value clears a counter. If events
 occur in the cycle of the clearing write, the counter reads their number
 afterwards (1 for counters 0 to 18), so no event is lost. Every counter
 resets to 0.
@@ -706,6 +711,9 @@ ALIGN_LOSS counts once when an aligned deskew unit loses alignment (an
 aligned row with a sync word on some active lanes and not on others, a lost
 half row in the 8-lane map, or an overflow of an active lane's FIFO) and
 once for each hunt that ends without a common sync word.
+A burst, idle or link word that fails CRC24 counts CRC24 alone, whatever its
+form. UNKNOWN counts a word of unknown form that passes CRC24, and every word
+with bit 63 clear.
 
 ===  ===================  ======================================================
 n    Counter              Event
@@ -737,7 +745,8 @@ n    Counter              Event
 ===  ===================  ======================================================
 
 Two packets that end in one cycle on ``m0_axis`` and ``m1_axis`` (or are
-accepted in one cycle on ``s0_axis`` and ``s1_axis``) add 2.
+accepted in one cycle on ``s0_axis`` and ``s1_axis``) add 2. The DEGRADE count
+of a degrade that a retrain cuts short is free, from 0 to 2.
 
 Interrupts
 ~~~~~~~~~~

@@ -34,7 +34,7 @@ eight lanes with out-of-band flow control and no replay.
   acknowledges in the control words, the beat's sequence number folded into
   every burst and idle word's CRC24, link beats for retry requests.
 - Per-slice reassembly pools that forward each committed burst at once.
-- APB registers, 22 event counters (packet counters count up to three
+- APB registers, 22 event counters (packet counters count up to two
   packets per cycle) and an interrupt.
 - C2C build (`azd_c2c_top`): the same core on 8 lanes with packet channels
   only and no replay. Flow control travels out of band on FC_CLK, FC_DATA and
