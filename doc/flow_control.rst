@@ -262,10 +262,13 @@ passes CRC24. Every channel except 65 is treated as XOFF while either holds:
 * no complete good round has arrived in the last CAL_TIMEOUT cycles;
 * its own receiver is not aligned.
 
-The forced XOFF ends with the next complete good round. CAL_TIMEOUT covers
-two round times with margin. In D2D a round takes at most 24 cycles in the
-8-lane map, and the reset value is 64. In C2C a round is 136 cycles, and the
-reset value is 288. The CAL_TIMEOUT counter counts each cycle in which the
+The forced XOFF ends with the next complete good round. The reset value of
+CAL_TIMEOUT exceeds two round times. In D2D a round takes at most 24
+cycles in the 8-lane map, and the reset value is 64. In C2C a round is 136
+cycles, and the reset value is 288. The good rounds on either side of one
+failed out-of-band round reach the core two rounds (272 cycles) plus the
+crossing apart, so one failed round can also count CAL_TIMEOUT once. The
+CAL_TIMEOUT counter counts each cycle in which the
 forced XOFF starts.
 
 Share limit
@@ -330,7 +333,8 @@ The requester's response buffer is 3072 words, which holds the responses of
 one read of 256 beats with room to spare. Before accepting a request the
 requester reserves the response size of :doc:`link_format` in that buffer,
 one word for a write and ``1 + 9n`` words for a read of ``n`` beats. The
-reservation is released word by word as responses leave on ``s_axi``. A
+reserved words are released as the response unit reads them from the buffer
+into its B and R output queues of two entries each. A
 request whose reservation does not fit waits with its ready signal low. The
 buffer therefore cannot overflow, and the far completer sends responses
 without flow control.
@@ -338,9 +342,9 @@ without flow control.
 Transmit queues
 ---------------
 
-Each channel's transmit queue holds 128 words. It must cover the lookahead
+Each channel's transmit queue holds 256 words. It must cover the lookahead
 of ``BurstMax + BurstMin`` (40 words with the reset values) plus the refill
 loop, so that one channel of large packets can keep its port busy at 16
 words per cycle. The refill loop budget is 5 cycles: ``chan_space`` updated,
 the source responds, the queue write, the new length seen by the scheduler,
-and the read. That is 80 words, and ``40 + 80 = 120`` words fit in 128.
+and the read. That is 80 words, and ``40 + 80 = 120`` words fit in 256.
