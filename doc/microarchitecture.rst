@@ -363,9 +363,9 @@ axq_*, sch_axq_*    \-     \-   protocol slot of scheduler engine 0
 pb_rd_avail         5      in   response buffer words readable at the head
 pb_rd_data          1024   in   response buffer head words
 pb_rd_pop           5      out  words consumed, 0, 1, 9 or 10
-pb_flush            1      out  empty the response buffer, on a peer reset
-pb_epoch            3      out  own epoch, the only one the response buffer
-                                takes
+pb_flush            1      out  empty the response buffer, on a failure
+pb_tag              6      out  own epoch and generation, the only tag the
+                                response buffer takes
 ==================  =====  ===  ===============================================
 
 Protocol transmit queue
@@ -494,10 +494,8 @@ In the cycle of a failure the following happens:
   is completed with zero words, so those beats carry WSTRB zero;
 * the rest of the read packet being parsed is read and dropped, since its
   tag no longer matches;
-* on a peer reset, ``pb_flush`` empties the response buffer and the
-  reservation count is cleared, and on a link failure the reservations are
-  kept until the stale responses are read and dropped or their requests are
-  dropped unsent;
+* ``pb_flush`` empties the response buffer and the reservation count is
+  cleared;
 * a read beat queued behind the one presented on ``s_axi`` is taken back
   and the beat count of its ID is rewound to that beat, so no live beat is
   presented after the failure and the walk answers that beat with SLVERR;
@@ -588,8 +586,8 @@ pb_rd_avail       5      out  words at the head, 0 to 16, from a flop
 pb_rd_data        1024   out  head words, word 0 the oldest, from a flop
 pb_rd_eop         16     out  bit ``i``: head word ``i`` ends its packet
 pb_rd_pop         5      in   words taken this cycle, 0 to ``pb_rd_avail``
-pb_flush          1      in   drop every word held (new far epoch)
-pb_epoch          3      in   epoch of the packets taken, with ``TAG_CHECK``
+pb_flush          1      in   drop every word held
+pb_tag            6      in   tag of the packets taken, with ``TAG_CHECK``
 ================  =====  ===  ===============================================
 
 The write side takes the segments of its channel from each committed beat,
@@ -601,13 +599,10 @@ dropped.
 
 The channel 65 buffer is built with ``TAG_CHECK`` set. A segment that
 opens a packet is then taken only if the TAG field of its first word (the
-header) is 0 or names the epoch ``pb_epoch``, so a response to a request of
-an earlier own epoch is never written and takes no room. Its later bursts
-have no open packet to join and are dropped as well. Such a response had no
-reservation, since the epoch changes only at a reset of the requester side.
-Responses of the current epoch with an older generation are written,
-because they hold a reservation that is released when they are read and
-dropped.
+header) is 0 or equals ``pb_tag``, so a response to a request of an earlier
+epoch or generation is never written and takes no room. Its later bursts
+have no open packet to join and are dropped as well. Such a response holds
+no reservation, because every failure releases them all.
 
 The last word of a burst that is still open at the end of a beat is written
 but not yet readable, because only the closing control word says whether it
