@@ -68,8 +68,16 @@ SEQ_SYNC link beats before any replay or new beat, as described in
 In D2D a lane that is dead at bring-up keeps the side that receives on it in
 LOCK for the full 16 metaframes. That side then requests the 8-lane map and
 leaves LOCK only once the far transmitter echoes it, and the far side cannot
-enter UP before then. The longest time from
-CTRL.LINK_EN or the end of reset to UP with lanes dead has not been measured.
+enter UP before then. With one to eight lanes dead, both sides are in UP at
+most 23 metaframes and 500 cycles after both have CTRL.LINK_EN set (it is
+set at the end of reset), provided every live lane is locked when the wait
+ends. The first of these metaframes is the one then in progress, which can
+still have the previous length (2048 blocks after reset), and the cycles
+cover four passes through the lane and capture pipeline and the deskew hunt.
+With 256-block metaframes after reset and one lane dead each way, UP came
+7,527 cycles after CTRL.LINK_EN against a bound of 8,540 (``make test``,
+top_ack_window_map8). In C2C a dead lane keeps the link down, because LOCK
+ends in FAIL after its 16 metaframes.
 
 A side in UP whose far side reports STATE down or retrain returns to
 EXCHANGE and stops sending numbered beats. Its own receive direction keeps
