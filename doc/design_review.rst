@@ -68,7 +68,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
      - overflow
      - The unacknowledged beats are limited and counted in the headroom. The
        commit guard refuses a beat that does not fit and asks for a replay.
-     - top_threshold_errors
+     - top_threshold_errors, top_guard_no_attempt
    * - R7
      - Eight failed attempts force a retrain on one side. The other side took
        it for a reset, flushed its replay buffer and failed AXI requests that
@@ -78,7 +78,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        their next expected numbers after every bring-up.
      - top_eight_failures with tunnel traffic (no SLVERR, nothing lost; it
        fails on a transmit CRC24 around the retrain, listed in the README),
-       top_reset_side, top_peer_reset_axi
+       top_reset_side, top_peer_reset_axi, top_peer_reset_midburst
    * - R8
      - C2C, a bit error in the second burst word of a packet interleaved with
        another channel. 192 bytes of an unknown channel were dropped, and the

@@ -108,7 +108,9 @@ tx_sched       burst sizes for every packet length 1 to 2048 with and without
 pack           BurstShort spacing, idle padding, three bursts closed in one
                beat, doorbell insertion at the next burst boundary
 retry          retry transmitter and receiver over a lossy channel, errors in
-               sequence and CRC fields, acknowledge loss alone
+               sequence and CRC fields, acknowledge loss alone, and a commit
+               stand-in whose guard refuses every beat for 12,000 cycles
+               (no attempt counted and no retrain asked for)
 replay         the environment of the replay proof below at random, episode by
                episode, with the proof's properties as concurrent assertions
 reasm          interleaved bursts of many channels, stalled channels, row
@@ -199,6 +201,12 @@ top_random_init          random initial contents of unreset      invariants
 top_reset_side           one side reset mid-traffic, then an     SLVERR and error flags as
                          access on every port in the first       predicted, new epoch
                          cycle after reset
+top_peer_reset_midburst  side a reset for 10 cycles while the    traffic toward a within 20,000
+                         packer of side b holds a beat inside a  cycles of the exchange, no replay
+                         burst of 1000 to 3000-byte packets,     and no retrain on either side,
+                         repeated up to four times until it      the first packet to end on the
+                         does                                    cut channel flagged exactly when
+                                                                 the cut burst did not end it
 top_c2c_reset_domains    each C2C reset domain alone mid-        forced XOFF and recovery, no loss
                          traffic, then an access in the first
                          cycle after each reset
@@ -333,6 +341,10 @@ top_reverse_stuck_stall  a lane of b to a sticks while every     side a holds ev
                                                                  no loss
 top_threshold_errors     a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
                          threshold while error bursts hit
+top_guard_no_attempt     POOL_THRESH 500 and 480 at side a,      POOL_GUARD counts, LINK_STATUS.
+                         every ``m0_axis`` sink stalled, side b  ATTEMPTS 0 on both sides, no
+                         sending 1000 to 1518-byte packets on    retrain and no acknowledge
+                         slice 0 for 15,000 cycles               timeout, then nothing lost
 top_eight_failures       every payload word of one direction     RETRAIN 1 and at least eight
                          damaged until eight attempts force a    replays, the 8-lane map after the
                          retrain with AXI in flight, then a lane retrain, no SLVERR, nothing lost
