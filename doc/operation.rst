@@ -93,12 +93,25 @@ On a peer reset the surviving side does the following:
 * closes every partial packet on its egress ports with the error flag;
 * discards doorbell messages in flight.
 
+The surviving packer is not stopped at a burst boundary. The burst it was
+sending when its link went down goes on in the first numbered beats of the
+new epoch, so beat 0 can start with data and no burst word. From its own
+reset or a peer reset until the first burst or idle word passes, a D2D
+receiver takes data with no burst open as the rest of such a burst and drops
+it. These words are checked by the CRC24 of the word that closes them, and
+the beats that hold them are committed when that word passes, so a damaged
+word among them is replayed as any other. They never count as an error, and
+traffic toward the reset side resumes after the exchange with the rest of
+the cut burst dropped. Once a burst or idle word has passed, data with no
+burst open at the start of a beat discards the beat and asks for a replay.
+
 Bursts of a packet that was partly sent before the reset reach the reset
-side without their SOP, and that side starts an errored packet from them.
-Whole AXI request packets still in the transmit path carry the old far
-epoch, and the reset side's completer discards them. Response packets still
-in the transmit path carry a tag of the old epoch of the reset side, which
-drops them before they enter its response buffer.
+side without their SOP, and that side starts a packet with the error flag
+from them, which ends at that packet's EOP. Whole AXI request packets still
+in the transmit path carry the old far epoch, and the reset side's completer
+discards them. Response packets still in the transmit path carry a tag of
+the old epoch of the reset side, which drops them before they enter its
+response buffer.
 
 Degrade
 -------

@@ -58,7 +58,7 @@ module azd_rx_commit_chk #(
   a_pos_zero :
   assert property (@(posedge clk) disable iff (!rst_n) cm_commit_pos == 4'd0);
 
-  // peer reset: one abort with no beat, and the first beat after it continues no burst
+  // peer reset: one abort with no beat, and the first beat of an epoch continues no burst
   a_peer_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) lm_peer_reset |=> !lm_peer_reset);
   a_peer_abort :
@@ -66,7 +66,7 @@ module azd_rx_commit_chk #(
 
   logic fresh;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fresh <= 1'b0;
+    if (!rst_n) fresh <= 1'b1;
     else if (lm_peer_reset) fresh <= 1'b1;
     else if (cw_valid) fresh <= 1'b0;
   end

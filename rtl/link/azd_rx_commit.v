@@ -66,7 +66,9 @@ module azd_rx_commit (
   localparam integer BST_CH = 1;
   localparam integer BST_SOP = BST_CH + AZD_CH_W;
   localparam integer BST_STARTED = BST_SOP + 1;
-  localparam integer BST_W = BST_STARTED + 1;
+  localparam integer BST_DROP = BST_STARTED + 1;
+  localparam integer BST_EPOCH = BST_DROP + 1;
+  localparam integer BST_W = BST_EPOCH + 1;
 
   // held beat record, the data itself waits in the ram
   localparam integer ENT_SEG = 0;
@@ -79,6 +81,7 @@ module azd_rx_commit (
   localparam integer ENT_TALL = ENT_TAINT + AZD_PKT_CHANNELS;
   localparam integer ENT_W = ENT_TALL + 1;
   localparam integer C2C = (BUILD == AZD_BUILD_C2C) ? 1 : 0;
+  localparam [BST_W-1:0] BST_NEW_EPOCH = (C2C != 0) ? {BST_W{1'b0}} : {1'b1, {BST_W - 1{1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -211,7 +214,21 @@ module azd_rx_commit (
   reg cm_link_q;
   wire cm_link_drop = (C2C != 0) && cm_link_q && !lm_link_up;
   wire cm_accept = cs_valid && !cs_abort && (!cm_waiting || cs_resume) && (C2C == 0 || lm_link_up);
-  wire [BST_W-1:0] cm_state = cs_resume ? cm_done_state : cm_spec_state;
+  wire [BST_W-1:0] cm_state_in = cs_resume ? cm_done_state : cm_spec_state;
+
+  // d2d: data ahead of the first burst or idle word of an epoch is the rest of a burst that the far
+  // side began before the reset; it is held as a burst whose words are dropped, so its closing word
+  // still checks it and a replay never meets it as data with no burst open
+  wire cm_adopt = (C2C == 0) && cm_state_in[BST_EPOCH] && !cm_state_in[BST_OPEN] && cs_data0;
+  reg [BST_W-1:0] cm_state;
+  always @* begin
+    cm_state = cm_state_in;
+    if (cm_adopt) begin
+      cm_state[BST_OPEN] = 1'b1;
+      cm_state[BST_STARTED] = 1'b1;
+      cm_state[BST_DROP] = 1'b1;
+    end
+  end
   wire cm_open0 = cm_state[BST_OPEN];
 
   // segment bounds
@@ -252,7 +269,8 @@ module azd_rx_commit (
 
     // a segment carries words or the closing of its burst, and after an error only what was closed
     for (k = 0; k < SLOTS; k = k + 1) begin
-      cm_seg_v[k] = cm_present[k] && (cm_nonempty[k] || cs_closed[k]) && (!cs_err || cs_closed[k]);
+      cm_seg_v[k] = cm_present[k] && (cm_nonempty[k] || cs_closed[k]) && (!cs_err || cs_closed[k]) &&
+          ((k != 0) || !cm_state[BST_DROP]);
       cm_eopf = cs_close_eopf[k*EOPF_W+:EOPF_W];
       cm_seg_ch = (k == 0) ? cm_state[BST_CH+:AZD_CH_W] : cs_open_ch[k*AZD_CH_W+:AZD_CH_W];
       cm_segs[k*SEG_W+SEG_V] = cm_seg_v[k];
@@ -287,6 +305,10 @@ module azd_rx_commit (
       cm_end_state[BST_STARTED] = cm_nonempty[1];
     end else if (cs_closed[0]) cm_end_state[BST_OPEN] = 1'b0;
     else if (cm_open0) cm_end_state[BST_STARTED] = cm_state[BST_STARTED] || cm_nonempty[0];
+    if (cs_closed[0]) begin
+      cm_end_state[BST_DROP]  = 1'b0;
+      cm_end_state[BST_EPOCH] = 1'b0;
+    end
     if (cs_err) cm_end_state[BST_OPEN] = 1'b0;
   end
 
@@ -297,7 +319,7 @@ module azd_rx_commit (
   wire cm_fault = cm_accept && (cs_err || cm_overflow || (BUILD != AZD_BUILD_C2C && cm_orphan));
   wire cm_error_roll = (BUILD != AZD_BUILD_C2C) && ((cs_abort && !cm_waiting) || cm_fault);
 
-  // a peer reset ends the epoch: nothing held survives and the commit point has no burst open,
+  // a peer reset ends the epoch: nothing held survives and the commit point starts a new epoch,
   // while the commit count runs on for the retry receiver's offset
   wire cm_peer_roll = (BUILD != AZD_BUILD_C2C) && lm_peer_reset && !cm_waiting;
   wire cm_roll = cm_error_roll || cm_guard_roll || cm_peer_roll;
@@ -376,8 +398,8 @@ module azd_rx_commit (
       cm_strip <= {DEPTH{1'b0}};
       cm_pend_count <= {PEND_W{1'b0}};
       cm_waiting <= 1'b0;
-      cm_spec_state <= {BST_W{1'b0}};
-      cm_done_state <= {BST_W{1'b0}};
+      cm_spec_state <= BST_NEW_EPOCH;
+      cm_done_state <= BST_NEW_EPOCH;
       cm_commit_seq <= {AZD_SEQ_W{1'b0}};
       cm_rollback <= 1'b0;
       cm_guard <= 1'b0;
@@ -399,8 +421,8 @@ module azd_rx_commit (
 
       if (cm_write) cm_spec_state <= cm_new_entry[ENT_STATE+:BST_W];
       if (lm_peer_reset) begin
-        cm_done_state <= {BST_W{1'b0}};
-        cm_spec_state <= {BST_W{1'b0}};
+        cm_done_state <= BST_NEW_EPOCH;
+        cm_spec_state <= BST_NEW_EPOCH;
       end
 
       // pending flags: the held beats after the last closing word

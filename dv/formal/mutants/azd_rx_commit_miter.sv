@@ -22,12 +22,12 @@ module azd_rx_commit_miter (
   parameter integer BUILD = AZD_BUILD_D2D;
 
   // entry layout of the commit stage: three segment records, tail bits, slice use, abort,
-  // sequence, burst state and the C2C taint bits
+  // sequence, burst state (open, channel, SOP, started, drop, epoch) and the C2C taint bits
   localparam integer SLOTS = 3;
   localparam integer DEPTH = 8;
   localparam integer SEG_W = 1 + AZD_CH_W + AZD_POS_W + (AZD_POS_W + 1) + 4 + 3 + 1;
   localparam integer ENT_TAIL = SLOTS * SEG_W;
-  localparam integer ENT_W = ENT_TAIL + SLOTS + SLOTS * AZD_SLICES + 1 + AZD_SEQ_W + AZD_CH_W + 3 +
+  localparam integer ENT_W = ENT_TAIL + SLOTS + SLOTS * AZD_SLICES + 1 + AZD_SEQ_W + AZD_CH_W + 5 +
       AZD_PKT_CHANNELS + 1;
 
   input logic clk;
