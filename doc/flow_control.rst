@@ -300,12 +300,17 @@ for every beat that holds words of their channels. The AXI response buffer
 is not checked, because the reservation keeps room for every response. In D2D it
 discards the beat and everything after the commit point and asks for a
 replay, as for a receive error. This counts POOL_GUARD but not as a failed
-attempt toward a retrain. In C2C the beat is dropped, every open packet is
-closed with the error flag and the next packet to end on every channel is
-flagged. With the thresholds above the guard acts only
-when more than one reverse-direction error delays the calendar within one
-loop (term ``C``), and the testbench expects the POOL_GUARD counter to stay
-zero. Every top-level test also checks that no pool holds more than its XOFF
+attempt toward a retrain. LINK_STATUS.ATTEMPTS does not move, and refusals
+alone never retrain the link, however long the buffer stays full
+(:doc:`retry`). The request of each refusal restarts the far replay and its
+acknowledge timer within the request round trip that the retry timeout
+covers, so refusals alone cause no acknowledge timeout either. In C2C the
+beat is dropped, every open packet is closed with the error flag and the
+next packet to end on every channel is flagged. With the thresholds above
+the guard acts only when more than one reverse-direction error delays the
+calendar within one loop (term ``C``), and the testbench expects the
+POOL_GUARD counter to stay zero, except in ``top_guard_no_attempt``, which
+sets POOL_THRESH.XOFF to 500 rows so that the guard acts. Every top-level test also checks that no pool holds more than its XOFF
 threshold plus the headroom of its unacknowledged limit.
 
 Out-of-band calendar

@@ -88,8 +88,8 @@ SEQ_SYNC        next expected        new id       after link-up and after a degr
 The transmitter sends a link beat in place of the next beat, in this
 priority: a request of its own receiver, a pending REPLAY_START, a replayed
 beat, a new beat. RETRY_REQUEST and SEQ_SYNC are handled alike by the far
-transmitter. They differ in that only a RETRY_REQUEST counts as a retry
-attempt and a replay on the REPLAY counter.
+transmitter. They differ in that only a RETRY_REQUEST counts a replay on the
+REPLAY counter and can be a retry attempt.
 
 Transmitter
 -----------
@@ -233,9 +233,14 @@ the acknowledge timeout must exceed the retry timeout, so that normal
 recovery is never cut short. A shorter retry timeout still makes progress,
 because the answer to any recent request is accepted.
 
-A receive attempt is a RETRY_REQUEST. A transmit attempt is an acknowledge
-timeout. Each count is cleared by progress (the commit point or the far
-acknowledge moving on) and at link-up. When a ninth attempt without
+A receive attempt is a RETRY_REQUEST, except one that follows a refusal of
+the commit guard. The commit stage marks such a rollback with ``cm_guard``,
+and the request it leads to moves neither the count nor the retrain
+decision, because the beat was refused for want of room and not damaged
+(:doc:`flow_control`, Commit guard). A retry timeout while that request is
+unanswered is an attempt as for any other request. A transmit attempt is an
+acknowledge timeout. Each count is cleared by progress (the commit point or
+the far acknowledge moving on) and at link-up. When a ninth attempt without
 progress would start, the unit raises ``rt_retrain_req`` instead, which
 makes eight failed attempts force a retrain. Replays, acknowledge timeouts
 and sequence gaps are counted in REPLAY, ACK_TIMEOUT and SEQ_GAP.

@@ -424,6 +424,7 @@ module azd_replay_env #(
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
+      .cm_guard(1'b0),
       .lm_link_up(link_up_q),
       .lm_retry_freeze(freeze_q),
       .lm_peer_reset(1'b0),

@@ -11,8 +11,11 @@ module azd_retry_rx_chk (
     input logic [7:0] cm_commit_seq,
     input logic [3:0] cm_commit_pos,
     input logic cm_rollback,
+    input logic cm_guard,
     input logic rr_req_valid,
+    input logic rr_req_sync,
     input logic rr_retrain,
+    input logic [3:0] rr_attempts,
     input logic rr_ev_seq_gap,
     input logic [7:0] rr_exp,
     input logic [7:0] rr_count
@@ -63,12 +66,27 @@ module azd_retry_rx_chk (
   a_count_live :
   assert property (@(posedge clk) disable iff (!rst_n) rr_state == ST_LIVE |-> rr_count == rr_exp);
 
+  // a request that answers a refusal of the commit guard is no failed attempt
+  logic guard_due;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) guard_due <= 1'b0;
+    else if (cm_rollback && rr_state == ST_LIVE) guard_due <= cm_guard;
+    else if (rr_req_valid) guard_due <= 1'b0;
+  end
+  a_guard_not_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_req_valid && guard_due |->
+      rr_attempts <= $past(
+      rr_attempts
+  ) && !rr_retrain);
+
   c_resume_mid :
   cover property (@(posedge clk) disable iff (!rst_n) rr_resume && rr_first != 0);
   c_rollback_settle :
   cover property (@(posedge clk) disable iff (!rst_n) cm_rollback && rr_state == 2'd1);
   c_seq_gap :
   cover property (@(posedge clk) disable iff (!rst_n) rr_ev_seq_gap);
+  c_guard_request :
+  cover property (@(posedge clk) disable iff (!rst_n) rr_req_valid && !rr_req_sync && guard_due);
 
 endmodule
 
@@ -85,8 +103,11 @@ bind azd_retry_rx azd_retry_rx_chk u_retry_rx_chk (
     .cm_commit_seq(cm_commit_seq),
     .cm_commit_pos(cm_commit_pos),
     .cm_rollback(cm_rollback),
+    .cm_guard(cm_guard),
     .rr_req_valid(rr_req_valid),
+    .rr_req_sync(rr_req_sync),
     .rr_retrain(rr_retrain),
+    .rr_attempts(rr_attempts),
     .rr_ev_seq_gap(rr_ev_seq_gap),
     .rr_exp(rr_exp),
     .rr_count(rr_count)

@@ -19,6 +19,7 @@ module azd_retry_rx (
     cm_commit_seq,
     cm_commit_pos,
     cm_rollback,
+    cm_guard,
     lm_link_up,
     lm_retry_freeze,
     lm_peer_reset,
@@ -78,6 +79,7 @@ module azd_retry_rx (
   input wire [AZD_SEQ_W-1:0] cm_commit_seq;
   input wire [AZD_POS_W-1:0] cm_commit_pos;
   input wire cm_rollback;
+  input wire cm_guard;
   input wire lm_link_up;
   input wire lm_retry_freeze;
   input wire lm_peer_reset;
@@ -109,6 +111,7 @@ module azd_retry_rx (
   reg rr_id_any;
   reg rr_due;
   reg rr_due_sync;
+  reg rr_due_guard;
   reg [TMO_W-1:0] rr_timer;
   reg rr_halt_q;
   reg rr_link_up_q;
@@ -145,10 +148,11 @@ module azd_retry_rx (
   assign rr_peer_ack_valid = pc_ack_valid && pc_fold_valid && !pc_fold_split &&
       (pc_fold == rr_count);
 
-  // requests wait for a settled commit point and a healthy link
+  // requests wait for a settled commit point and a healthy link; neither an exchange of numbers
+  // nor a refusal of the commit guard is a failed attempt
   wire rr_exhausted = rr_attempts == AZD_RETRY_ATTEMPTS_MAX[ATT_W-1:0];
   wire rr_issue = (rr_state == ST_WAIT) && rr_due && !rr_halt;
-  wire rr_counted = rr_issue && !rr_due_sync;
+  wire rr_counted = rr_issue && !rr_due_sync && !rr_due_guard;
   wire rr_give_up = rr_counted && rr_exhausted;
 
   // retry timeout while waiting for or discarding a replay, and in SETTLE because the commit stage
@@ -162,6 +166,7 @@ module azd_retry_rx (
   reg [AZD_SEQ_W-1:0] rr_exp_nx;
   reg rr_due_nx;
   reg rr_due_sync_nx;
+  reg rr_due_guard_nx;
   reg rr_fwd;
   reg rr_fwd_resume;
   reg rr_fwd_abort;
@@ -173,6 +178,7 @@ module azd_retry_rx (
     rr_exp_nx = rr_exp;
     rr_due_nx = rr_due;
     rr_due_sync_nx = rr_due_sync;
+    rr_due_guard_nx = rr_due_guard;
     rr_fwd = 1'b0;
     rr_fwd_resume = 1'b0;
     rr_fwd_abort = 1'b0;
@@ -185,12 +191,14 @@ module azd_retry_rx (
           rr_state_nx = ST_WAIT;
           rr_due_nx = 1'b1;
           rr_due_sync_nx = 1'b0;
+          rr_due_guard_nx = cm_guard;
         end else if (rr_halt || rr_start || rr_gap) begin
           rr_fwd_abort = 1'b1;
           rr_gap_ev = rr_gap;
           rr_state_nx = ST_SETTLE;
           rr_due_nx = !rr_halt;
           rr_due_sync_nx = 1'b0;
+          rr_due_guard_nx = 1'b0;
         end else if (rr_numbered) begin
           rr_fwd = 1'b1;
           rr_exp_nx = rr_exp + 1'b1;
@@ -216,6 +224,7 @@ module azd_retry_rx (
           rr_state_nx = ST_WAIT;
           rr_due_nx = 1'b1;
           rr_due_sync_nx = 1'b0;
+          rr_due_guard_nx = 1'b0;
         end else if (rr_numbered) begin
           rr_exp_nx = rr_exp + 1'b1;
           rr_timer_clr = 1'b1;
@@ -236,6 +245,7 @@ module azd_retry_rx (
     if (rr_timer_hit && !rr_timer_clr) begin
       rr_state_nx = ST_WAIT;
       rr_due_sync_nx = rr_due_nx && rr_due_sync_nx;
+      rr_due_guard_nx = rr_due_nx && rr_due_guard_nx;
       rr_due_nx = 1'b1;
     end
     if (rr_issue) rr_due_nx = 1'b0;
@@ -251,6 +261,7 @@ module azd_retry_rx (
       rr_id_any <= 1'b0;
       rr_due <= 1'b0;
       rr_due_sync <= 1'b0;
+      rr_due_guard <= 1'b0;
       rr_timer <= {TMO_W{1'b0}};
       rr_halt_q <= 1'b1;
       rr_link_up_q <= 1'b0;
@@ -287,6 +298,7 @@ module azd_retry_rx (
       else if (rr_numbered) rr_count <= rr_count + 1'b1;
       rr_due <= rr_due_nx;
       rr_due_sync <= rr_due_sync_nx;
+      rr_due_guard <= rr_due_guard_nx;
       rr_halt_q <= rr_halt;
       rr_link_up_q <= lm_link_up;
       // sampled a cycle late: the commit stage may first move off a partial beat

@@ -976,6 +976,7 @@ module azd_core (
           .cm_commit_seq(cm_commit_seq),
           .cm_commit_pos(cm_commit_pos),
           .cm_rollback(cm_rollback),
+          .cm_guard(cm_guard),
           .lm_link_up(lm_link_up),
           .lm_retry_freeze(lm_retry_freeze),
           .lm_peer_reset(lm_peer_reset),

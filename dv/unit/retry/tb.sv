@@ -29,6 +29,9 @@ module retry_end #(
   int max_run = 40;
   int empty_pct = 5;
   int guard_rate = 0;
+  // every beat refused by the commit guard, as with a full pool
+  bit guard_all = 0;
+  int unsigned guard_rolls = 0;
   int resume_loss = 0;  // resumed beats lost per 1000
   int unsigned resumes_lost = 0;
   int cm_lat = 3;
@@ -135,6 +138,7 @@ module retry_end #(
   logic [7:0] cm_commit_seq;
   logic [3:0] cm_commit_pos;
   logic cm_rollback;
+  logic cm_guard;
   logic rr_req_valid, rr_req_sync, rr_retrain;
   logic [7:0] rr_req_seq, rr_req_id;
   logic [3:0] rr_attempts;
@@ -196,6 +200,7 @@ module retry_end #(
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
+      .cm_guard(cm_guard),
       .lm_link_up(lm_link_up),
       .lm_retry_freeze(lm_retry_freeze),
       .lm_peer_reset(lm_peer_reset),
@@ -323,11 +328,13 @@ module retry_end #(
   logic [7:0] cm_next;
   logic [63:0] cm_spec[$];
 
-  task automatic cm_roll();
+  task automatic cm_roll(bit guard);
     cm_spec.delete();
     cm_live = 1'b0;
     cm_rollback <= 1'b1;
+    cm_guard <= guard;
     rollbacks++;
+    if (guard) guard_rolls++;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
@@ -335,6 +342,7 @@ module retry_end #(
       cm_commit_seq <= '0;
       cm_commit_pos <= '0;
       cm_rollback   <= 1'b0;
+      cm_guard      <= 1'b0;
       cm_live = 1'b1;
       cm_next = '0;
       cm_spec.delete();
@@ -344,6 +352,7 @@ module retry_end #(
       logic [7:0] cs;
       logic [3:0] cp;
       cm_rollback <= 1'b0;
+      cm_guard <= 1'b0;
       cs = cm_commit_seq;
       cp = cm_commit_pos;
       b  = '{rr_valid, rr_abort, rr_resume, rr_seq, rr_first, rr_ctrl, rr_bad, rr_data};
@@ -356,7 +365,7 @@ module retry_end #(
       end
       while (cm_pipe.size() > cm_lat) begin
         b = cm_pipe.pop_front();
-        if (b.roll && cm_live) cm_roll();
+        if (b.roll && cm_live) cm_roll(1'b0);
         // a lost resumed beat leaves the stage stopped, so the next abort gets no rollback
         if (b.v && b.resume && !cm_live && resume_loss != 0 && $urandom_range(
                 999
@@ -375,12 +384,12 @@ module retry_end #(
         if (b.v && cm_live) begin
           if (b.seq != cm_next) fail($sformatf("beat %0d forwarded, %0d expected", b.seq, cm_next));
           cm_next = cm_next + 1'b1;
-          if (guard_rate != 0 && $urandom_range(999) < guard_rate) cm_roll();
+          if (guard_all || (guard_rate != 0 && $urandom_range(999) < guard_rate)) cm_roll(1'b1);
           for (int i = 0; i < WORDS && cm_live; i++) begin
             logic [63:0] w;
             w = b.data[64*i+:64];
             if (i < b.first) continue;
-            if (b.bad[i]) cm_roll();
+            if (b.bad[i]) cm_roll(1'b0);
             else if (b.ctrl[i]) begin
               if (w[63:61] == K_LINK) fail("link word reached the commit stage");
               foreach (cm_spec[k]) dlv_q.push_back(cm_spec[k]);
@@ -424,6 +433,7 @@ module tb;
   int link_skew = 0;
   int persist_err = 0;
   int slip_rate = 0;  // rows dropped or repeated without damage, per 1000 beats
+  int guard_hold = 0;  // cycles in which side 1 refuses every beat by its commit guard
   int unsigned slips = 0;
   bit trace = 0;
   bit freeze_kick = 0;
@@ -660,6 +670,13 @@ module tb;
     end
   end
 
+  // attempt counts of both sides while side 1 refuses every beat by its guard
+  int unsigned guard_attempts_max = 0;
+  always @(posedge clk) begin
+    if (u_b.guard_all && u_a.rt_attempts > guard_attempts_max) guard_attempts_max = u_a.rt_attempts;
+    if (u_b.guard_all && u_b.rt_attempts > guard_attempts_max) guard_attempts_max = u_b.rt_attempts;
+  end
+
   task automatic link_event(bit reset_b);
     chan_down <= 2'b11;
     link_up   <= 2'b00;
@@ -714,6 +731,7 @@ module tb;
     void'($value$plusargs("ack_loss=%d", ack_loss));
     void'($value$plusargs("skew=%d", link_skew));
     void'($value$plusargs("slip=%d", slip_rate));
+    void'($value$plusargs("guard_hold=%d", guard_hold));
     void'($urandom(seed));
     begin
       int v;
@@ -772,6 +790,7 @@ module tb;
     for (int c = 0; c < cycles; c++) begin
       @(posedge clk);
       if (persist_err == 0 && test == "attempts" && c == 2000) persist_err = 1;
+      u_b.guard_all = (c >= 2000) && (c < 2000 + guard_hold);
       if (retrain_req != 0) begin
         persist_err = 0;
         link_event(1'b0);
@@ -819,6 +838,8 @@ module tb;
              u_a.resumes_lost + u_b.resumes_lost);
     $display("rows slipped %0d, sequence gaps %0d / %0d", slips, u_a.seq_gaps, u_b.seq_gaps);
     $display("beats checked against the far generation %0d", gen_checks);
+    $display("guard refusals %0d / %0d, most attempts while every beat is refused %0d",
+             u_a.guard_rolls, u_b.guard_rolls, guard_attempts_max);
 
     // each test must have met its case
     if (delivered[0] < 1000 || delivered[1] < 1000) fail("too little traffic");
@@ -835,6 +856,13 @@ module tb;
     if ((test == "retrain" || test == "peer_reset") && retrains < 3) fail("too few link events");
     if (test == "attempts" && retrain_reqs == 0) fail("no retrain request");
     if (test == "resume_loss" && (u_a.resumes_lost + u_b.resumes_lost) == 0) fail("no lost resume");
+    if (test == "guard_hold" && u_b.guard_rolls < 20) fail("too few guard refusals");
+    if (test == "guard_hold" && (retrain_reqs != 0 || guard_attempts_max != 0))
+      fail($sformatf(
+           "guard refusals alone: %0d retrain requests, attempt count up to %0d",
+           retrain_reqs,
+           guard_attempts_max
+           ));
     if (freeze_reqs != 0) fail("retrain requested during a freeze");
     $display("TEST PASSED");
     $finish;
