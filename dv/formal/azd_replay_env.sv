@@ -445,6 +445,7 @@ module azd_replay_env #(
       .rr_req_id(rr_req_id),
       .rr_retrain(rr_retrain),
       .rr_attempts(rr_attempts),
+      .cpl_quiet(1'b1),
       .rr_ev_seq_gap(rr_ev_seq_gap)
   );
 

@@ -41,6 +41,8 @@ module azd_retry_rx (
     rr_retrain,
     rr_attempts,
     rr_far_gen,
+    rr_fence_pend,
+    cpl_quiet,
     rr_ev_seq_gap
 );
 
@@ -100,6 +102,8 @@ module azd_retry_rx (
   output reg rr_retrain;
   output reg [ATT_W-1:0] rr_attempts;
   output reg [AZD_HDR_GEN_W-1:0] rr_far_gen;
+  output wire rr_fence_pend;
+  input wire cpl_quiet;
   output reg rr_ev_seq_gap;
 
   reg [1:0] rr_state;
@@ -135,6 +139,19 @@ module azd_retry_rx (
   wire rr_idle_link = rr_beat && pc_link && (pc_link_type == AZD_LTYPE_IDLE);
   wire rr_start_ours = rr_start && rr_gen_v && rr_id_any && (rr_id_ofs <= rr_id_span);
   wire rr_damaged = rr_numbered && (|pc_bad);
+
+  // a new far generation or epoch is taken only while the completer presents nothing of the old
+  // one, since AXI4 lets it withdraw no request; a start held back for that is asked for again
+  // and not counted
+  reg rr_epoch_pend;
+  reg rr_held;
+  assign rr_fence_pend = rr_epoch_pend || (rr_gen != rr_far_gen);
+  wire rr_hold = rr_fence_pend && !cpl_quiet;
+  wire rr_start_take = rr_start_ours && !rr_hold;
+  wire rr_replaying = (rr_state == ST_WAIT) || (rr_state == ST_DISCARD);
+  wire rr_take = rr_start_take && rr_replaying;
+  wire rr_start_held = rr_start_ours && rr_hold && rr_replaying;
+
   // the crc24 of burst and idle words checks the beat's number as well as its sequence field
   wire rr_fold_off = pc_fold_valid && (pc_fold_split || (pc_fold != rr_exp));
   wire rr_gap = rr_numbered && ((pc_seq_valid && (pc_seq != rr_exp)) || rr_fold_off);
@@ -148,7 +165,7 @@ module azd_retry_rx (
   // requests wait for a settled commit point and a healthy link
   wire rr_exhausted = rr_attempts == AZD_RETRY_ATTEMPTS_MAX[ATT_W-1:0];
   wire rr_issue = (rr_state == ST_WAIT) && rr_due && !rr_halt;
-  wire rr_counted = rr_issue && !rr_due_sync;
+  wire rr_counted = rr_issue && !rr_due_sync && !rr_held;
   wire rr_give_up = rr_counted && rr_exhausted;
 
   // retry timeout while waiting for or discarding a replay, and in SETTLE because the commit stage
@@ -200,7 +217,7 @@ module azd_retry_rx (
         if (cm_rollback) rr_state_nx = ST_WAIT;
       end
       ST_WAIT: begin
-        if (rr_start_ours) begin
+        if (rr_start_take) begin
           rr_state_nx = ST_DISCARD;
           rr_exp_nx = pc_link_seq;
           rr_timer_clr = 1'b1;
@@ -208,7 +225,7 @@ module azd_retry_rx (
       end
       default: begin
         if (rr_halt) rr_state_nx = ST_WAIT;
-        else if (rr_start_ours) begin
+        else if (rr_start_take) begin
           rr_exp_nx = pc_link_seq;
           rr_timer_clr = 1'b1;
         end else if (rr_start || rr_damaged || rr_gap) begin
@@ -230,6 +247,10 @@ module azd_retry_rx (
 
     // a halt ends with an exchange of next expected numbers
     if (!rr_halt && rr_halt_q) begin
+      rr_due_nx = 1'b1;
+      rr_due_sync_nx = 1'b1;
+    end
+    if (rr_held && cpl_quiet && (rr_state == ST_WAIT) && !rr_due && !rr_start_take) begin
       rr_due_nx = 1'b1;
       rr_due_sync_nx = 1'b1;
     end
@@ -273,6 +294,8 @@ module azd_retry_rx (
       rr_gen_v <= 1'b0;
       rr_gen <= {AZD_HDR_GEN_W{1'b0}};
       rr_far_gen <= {AZD_HDR_GEN_W{1'b0}};
+      rr_epoch_pend <= 1'b0;
+      rr_held <= 1'b0;
     end else begin
       rr_state <= rr_state_nx;
 
@@ -280,9 +303,14 @@ module azd_retry_rx (
       if (rr_halt || rr_numbered) rr_gen_v <= 1'b0;
       else if (rr_idle_link) rr_gen_v <= 1'b1;
       if (rr_idle_link) rr_gen <= pc_link_id[AZD_HDR_GEN_W-1:0];
-      if (rr_start_ours && ((rr_state == ST_WAIT) || (rr_state == ST_DISCARD))) rr_far_gen <= rr_gen;
+      if (rr_take) rr_far_gen <= rr_gen;
+      if (lm_peer_reset) rr_epoch_pend <= 1'b1;
+      else if (rr_take) rr_epoch_pend <= 1'b0;
+      if (rr_halt || rr_take) rr_held <= 1'b0;
+      else if (rr_start_held) rr_held <= 1'b1;
+      else if (rr_issue && cpl_quiet) rr_held <= 1'b0;
 
-      rr_exp   <= rr_exp_nx;
+      rr_exp <= rr_exp_nx;
       if (!rr_halt && rr_any_start) rr_count <= pc_link_seq;
       else if (rr_numbered) rr_count <= rr_count + 1'b1;
       rr_due <= rr_due_nx;
@@ -304,7 +332,7 @@ module azd_retry_rx (
       if (rr_issue && !rr_give_up) begin
         rr_id <= rr_id + 1'b1;
         rr_req_id <= rr_id + 1'b1;
-        rr_req_sync <= rr_due_sync;
+        rr_req_sync <= rr_due_sync || rr_held;
         rr_req_seq <= rr_commit_link;
       end
 

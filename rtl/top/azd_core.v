@@ -438,6 +438,8 @@ module azd_core (
   wire rr_ev_seq_gap;
   wire [AZD_HDR_GEN_W-1:0] rq_gen;
   wire [AZD_HDR_GEN_W-1:0] rr_far_gen;
+  wire rr_fence_pend;
+  wire cpl_quiet;
   wire [AZD_BEAT_W-1:0] st_beat_data;
   wire [AZD_BEAT_WORDS-1:0] st_beat_ctrl;
 
@@ -998,6 +1000,8 @@ module azd_core (
           .rr_retrain(rr_retrain),
           .rr_attempts(rr_attempts),
           .rr_far_gen(rr_far_gen),
+          .rr_fence_pend(rr_fence_pend),
+          .cpl_quiet(cpl_quiet),
           .rr_ev_seq_gap(rr_ev_seq_gap)
       );
     end else begin : g_no_retry
@@ -1013,6 +1017,7 @@ module azd_core (
       assign rt_ev_ack_timeout = 1'b0;
       assign rr_ev_seq_gap = 1'b0;
       assign rr_far_gen = {AZD_HDR_GEN_W{1'b0}};
+      assign rr_fence_pend = 1'b0;
       assign rr_valid = pc_valid;
       assign rr_data = pc_data;
       assign rr_ctrl = pc_ctrl;
@@ -1028,7 +1033,7 @@ module azd_core (
       wire unused_fold = ^{pc_fold_valid, pc_fold, pc_fold_split};
       wire unused_retry = ^{reg_unack_limit, reg_retry_timeout, reg_ack_timeout, lm_retry_freeze,
           pc_link, pc_link_type, pc_link_seq, pc_link_id, pc_seq_valid, pc_seq, pc_ack_valid,
-          pc_ack, cm_commit_seq, cm_commit_pos, cm_rollback, rq_gen};
+          pc_ack, cm_commit_seq, cm_commit_pos, cm_rollback, rq_gen, cpl_quiet};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
@@ -1226,6 +1231,8 @@ module azd_core (
           .lm_epoch(lm_epoch),
           .lm_peer_epoch(lm_peer_epoch),
           .rr_far_gen(rr_far_gen),
+          .rr_fence_pend(rr_fence_pend),
+          .cpl_quiet(cpl_quiet),
           .m_axi_awvalid(m_axi_awvalid),
           .m_axi_awready(m_axi_awready),
           .m_axi_awid(m_axi_awid),
@@ -1463,6 +1470,7 @@ module azd_core (
       assign axc_rec_sop = 1'b0;
       assign axc_rd_data = {AZD_BEAT_W{1'b0}};
       assign rq_gen = {AZD_HDR_GEN_W{1'b0}};
+      assign cpl_quiet = 1'b1;
 
       // the tunnel and doorbell ports have no user in the C2C build
       /* verilator lint_off UNUSEDSIGNAL */
@@ -1475,7 +1483,7 @@ module azd_core (
           s_axi_rready, s_axi_wdata, s_axi_wlast, s_axi_wstrb, s_axi_wvalid, sch_axc_rd_valid,
           sch_axc_rd_words, sch_axc_take_bytes, sch_axc_take_last, sch_axc_take_valid,
           sch_axq_rd_valid, sch_axq_rd_words, sch_axq_take_bytes, sch_axq_take_last,
-          sch_axq_take_valid, rr_far_gen};
+          sch_axq_take_valid, rr_far_gen, rr_fence_pend};
       /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate

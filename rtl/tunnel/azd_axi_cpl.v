@@ -19,6 +19,8 @@ module azd_axi_cpl (
     lm_epoch,
     lm_peer_epoch,
     rr_far_gen,
+    rr_fence_pend,
+    cpl_quiet,
     m_axi_awvalid,
     m_axi_awready,
     m_axi_awid,
@@ -148,6 +150,8 @@ module azd_axi_cpl (
   input wire [AZD_HDR_EPOCH_W-1:0] lm_epoch;
   input wire [AZD_HDR_EPOCH_W-1:0] lm_peer_epoch;
   input wire [AZD_HDR_GEN_W-1:0] rr_far_gen;
+  input wire rr_fence_pend;
+  output wire cpl_quiet;
   output reg m_axi_awvalid;
   input wire m_axi_awready;
   output reg [ID_W-1:0] m_axi_awid;
@@ -242,6 +246,21 @@ module azd_axi_cpl (
     else cp_far_gen_q <= rr_far_gen;
   end
 
+  // while the receiver holds a new generation or epoch back nothing more of the old one is
+  // presented, and its first cycle empties the queues as a fence does; the receiver takes it only
+  // once no address and no W beat with strobes is left unaccepted on m_axi
+  reg  cp_pend_q;
+  wire cp_cut = cp_fence || (rr_fence_pend && !cp_pend_q);
+  wire cp_stop = cp_fence || rr_fence_pend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cp_pend_q <= 1'b0;
+    else cp_pend_q <= rr_fence_pend;
+  end
+
+  assign cpl_quiet = (!m_axi_awvalid || m_axi_awready) && (!m_axi_arvalid || m_axi_arready) &&
+      (!m_axi_wvalid || m_axi_wready || (m_axi_wstrb == {STRB_W{1'b0}}));
+
   // parser: a header and address, or one write data beat, per cycle
   reg cp_in_data;
   reg cp_drop;
@@ -252,10 +271,10 @@ module azd_axi_cpl (
   wire [AZD_WORD_W-1:0] cp_hdr = cp_head[0+:AZD_WORD_W];
   wire [ADDR_W-1:0] cp_addr = cp_head[AZD_WORD_W+:ADDR_W];
   wire cp_take_hdr = !cp_in_data && (cp_avail >= 5'd2) &&
-      (rq_count < RQ_DEPTH[RQ_PTR_W:0]) && !cp_fence;
+      (rq_count < RQ_DEPTH[RQ_PTR_W:0]) && !cp_stop;
   wire cp_take_beat = cp_in_data && (cp_avail >= BEAT_WORDS[N_W-1:0]) &&
       (cp_drop || (wf_count < WF_DEPTH[WF_PTR_W:0])) &&
-      !cp_fence;
+      !cp_stop;
   wire cp_hdr_write = cp_hdr[HDR_WRITE];
 
   // a request meant for an earlier epoch of this side, sent in an earlier epoch of the far side,
@@ -278,7 +297,7 @@ module azd_axi_cpl (
       cp_in_data <= 1'b0;
       cp_drop <= 1'b0;
       cp_beats_left <= {LEN_W + 1{1'b0}};
-    end else if (cp_gen_new) begin
+    end else if (cp_cut) begin
       cp_drop <= 1'b1;
     end else if (cp_take_hdr) begin
       cp_in_data <= cp_hdr_write;
@@ -318,7 +337,7 @@ module azd_axi_cpl (
   // issue: the head goes to AW or AR once its register is free, within the outstanding limit
   wire is_aw_free = !m_axi_awvalid || m_axi_awready;
   wire is_ar_free = !m_axi_arvalid || m_axi_arready;
-  wire is_go = (rq_count != 0) && (tr_count < SLOTS[OUT_W-1:0]) && !cp_fence &&
+  wire is_go = (rq_count != 0) && (tr_count < SLOTS[OUT_W-1:0]) && !cp_stop &&
       (rq_head_write ? is_aw_free : is_ar_free);
   wire is_aw = is_go && rq_head_write;
   wire is_ar = is_go && !rq_head_write;
@@ -328,7 +347,7 @@ module azd_axi_cpl (
       rq_rd <= {RQ_PTR_W{1'b0}};
       rq_wr <= {RQ_PTR_W{1'b0}};
       rq_count <= {RQ_PTR_W + 1{1'b0}};
-    end else if (cp_fence) begin
+    end else if (cp_cut) begin
       rq_rd <= {RQ_PTR_W{1'b0}};
       rq_wr <= {RQ_PTR_W{1'b0}};
       rq_count <= {RQ_PTR_W + 1{1'b0}};
@@ -411,7 +430,7 @@ module azd_axi_cpl (
       wf_rd <= {WF_PTR_W{1'b0}};
       wf_wr <= {WF_PTR_W{1'b0}};
       wf_count <= {WF_PTR_W + 1{1'b0}};
-    end else if (cp_fence) begin
+    end else if (cp_cut) begin
       wf_rd <= {WF_PTR_W{1'b0}};
       wf_wr <= {WF_PTR_W{1'b0}};
       wf_count <= {WF_PTR_W + 1{1'b0}};
@@ -439,7 +458,7 @@ module azd_axi_cpl (
   wire wl_head_len_last = (wl_beat == wl_mem[wl_rd]);
   wire wd_zero = (wl_zero != 0);
   wire wd_ready = (wl_count != 0) && (wd_zero || (wf_count != 0));
-  wire wd_load = (!m_axi_wvalid || m_axi_wready) && wd_ready && !cp_fence;
+  wire wd_load = (!m_axi_wvalid || m_axi_wready) && wd_ready && !cp_cut;
   wire wd_done = wd_load && wl_head_len_last;
   assign wf_pop = wd_load && !wd_zero;
 
@@ -468,7 +487,7 @@ module azd_axi_cpl (
       if (wd_done) wl_rd <= wl_rd + 1'b1;
       wl_count <= wl_count + {{SLOT_W{1'b0}}, is_aw} - {{SLOT_W{1'b0}}, wd_done};
       if (wd_load) wl_beat <= wl_head_len_last ? {LEN_W{1'b0}} : wl_beat + 1'b1;
-      if (cp_fence) wl_zero <= wl_count;
+      if (cp_cut) wl_zero <= wl_count;
       else if (wd_done && wd_zero) wl_zero <= wl_zero - 1'b1;
     end
   end
