@@ -41,6 +41,8 @@ module azd_axi_cpl_chk (
     input logic peer_reset,
     input logic gen_new,
     input logic fence,
+    input logic pend,
+    input logic quiet,
     input logic [4:0] head_pop,
     input logic [15:0] head_eop,
     input logic take_hdr,
@@ -269,6 +271,62 @@ module azd_axi_cpl_chk (
   a_fence_issue :
   assert property (fence |=> !$rose(awvalid) && !$rose(arvalid));
 
+  // while a new generation or epoch is held back nothing more of the old one is presented, and
+  // it is taken only with no address and no W beat with strobes of the old one left on the port;
+  // what is presented under a pending change or a fence is old, and is accepted before the change
+  // is taken or never
+  logic ar_held;
+  logic w_held;
+  logic aw_old;
+  logic ar_old;
+  logic w_old;
+  wire  aw_new = awvalid && !aw_held;
+  wire  ar_new = arvalid && !ar_held;
+  wire  w_new = wvalid && !w_held;
+  wire  strobes = wstrb != '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held <= 1'b0;
+      w_held  <= 1'b0;
+      aw_old  <= 1'b0;
+      ar_old  <= 1'b0;
+      w_old   <= 1'b0;
+    end else begin
+      ar_held <= arvalid && !arready;
+      w_held  <= wvalid && !wready;
+      aw_old  <= awvalid && !awready && (aw_old || pend || fence);
+      ar_old  <= arvalid && !arready && (ar_old || pend || fence);
+      w_old   <= wvalid && !wready && strobes && (w_old || pend || fence);
+    end
+  end
+
+  a_pend_holds :
+  assert property (pend |-> !take_hdr && !take_beat && head_pop == 5'd0);
+
+  a_pend_issue :
+  assert property (pend |=> !aw_new && !ar_new && !(w_new && strobes));
+
+  a_quiet :
+  assert property (quiet == ((!awvalid || awready) && (!arvalid || arready) &&
+      (!wvalid || wready || !strobes)));
+
+  a_gen_quiet :
+  assert property (gen_new |-> !awvalid && !arvalid && !(wvalid && strobes));
+
+  a_take_quiet :
+  assert property ($fell(pend) |-> !awvalid && !arvalid && !(wvalid && strobes));
+
+  a_old_accept :
+  assert property ((awvalid && awready && aw_old) || (arvalid && arready && ar_old) ||
+      (wvalid && wready && w_old) |-> pend);
+
+  c_pend_held :
+  cover property (pend && !quiet);
+
+  c_pend_zero_beat :
+  cover property (pend && wvalid && wready && !strobes);
+
   c_full_outstanding :
   cover property (outstanding == MaxOutstanding);
 
@@ -326,6 +384,8 @@ bind azd_axi_cpl azd_axi_cpl_chk u_axi_cpl_chk (
     .peer_reset(lm_peer_reset),
     .gen_new(cp_gen_new),
     .fence(cp_fence),
+    .pend(rr_fence_pend),
+    .quiet(cpl_quiet),
     .head_pop(cp_pop),
     .head_eop(cp_head_eop),
     .take_hdr(cp_take_hdr),
