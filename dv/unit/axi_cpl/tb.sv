@@ -22,8 +22,11 @@ module tb;
   logic peer_reset;
   logic [2:0] own_epoch;
   logic [2:0] peer_epoch;
-  // far requester generation, as the retry receiver passes it on
+  // far requester generation, as the retry receiver passes it on, and a new generation or epoch
+  // that the receiver holds back until the completer presents nothing of the old one
   logic [2:0] far_gen;
+  logic fence_pend;
+  logic cpl_quiet;
 
   // m_axi
   logic awvalid, awready, awlock, wvalid, wready, wlast, bvalid, bready;
@@ -63,6 +66,8 @@ module tb;
       .lm_epoch(own_epoch),
       .lm_peer_epoch(peer_epoch),
       .rr_far_gen(far_gen),
+      .rr_fence_pend(fence_pend),
+      .cpl_quiet(cpl_quiet),
       .m_axi_awvalid(awvalid),
       .m_axi_awready(awready),
       .m_axi_awid(awid),
@@ -339,6 +344,8 @@ module tb;
   // mode 5: the memory stalls until the far generation changes, and no request of the old
   // generation may be presented after the change
   bit stall;
+  bit stall_reset;
+  int stream_words;
   bit ar_hold;
   bit gen_check;
   int old_zero_beats;
@@ -369,6 +376,12 @@ module tb;
         fail($sformatf("write of the old generation issued after the change: %h", awaddr));
       if (gen_check && arvalid && !ar_hold && old_gen_addr(araddr))
         fail($sformatf("read of the old generation issued after the change: %h", araddr));
+      if (gen_check && awvalid && awready && old_gen_addr(awaddr))
+        fail($sformatf("write of the old generation accepted after the change: %h", awaddr));
+      if (gen_check && arvalid && arready && old_gen_addr(araddr))
+        fail($sformatf("read of the old generation accepted after the change: %h", araddr));
+      if (gen_check && wvalid && wready && wstrb != 0 && aw_pres.size() > 0 && old_gen_addr(aw_pres[0].addr))
+        fail($sformatf("beat of an old generation write written after the change: %h", aw_pres[0].addr));
       if ((awvalid && awaddr >= StaleBase) || (arvalid && araddr >= StaleBase))
         fail($sformatf("refused request issued: AW %0d %h, AR %0d %h", awvalid, awaddr, arvalid,
                        araddr));
@@ -458,6 +471,8 @@ module tb;
   int reset_cycle;
   int pkt_left;
   bit pkt_new;
+  bit pkt_old;
+  int old_gen_tag = -1;
   int further_packets;
   always @(posedge clk) begin
     if (rst_n && pq_wr_valid && pq_wr_ready) begin
@@ -468,13 +483,14 @@ module tb;
       if (!in_packet) begin
         if (!pq_wr_data[63] && pq_wr_data[21:14] != 0) further_packets++;
         pkt_new  = pq_wr_data[27:22] >= 6'd32;
+        pkt_old  = mode == 5 && int'(pq_wr_data[24:22]) == old_gen_tag;
         pkt_left = pq_wr_data[63] ? 1 : int'(pq_wr_data[55:48]) + 1 - int'(pq_wr_data[21:14]);
         if (!pkt_new && reset_cycle != 0 && cycle > reset_cycle + 1)
           fail($sformatf("response of the old epoch started after it: %h", pq_wr_data[63:0]));
       end
       pkt_left--;
       in_packet = !pq_wr_last;
-      if (pq_wr_last && pkt_left == 0) begin
+      if (pq_wr_last && pkt_left == 0 && !pkt_old) begin
         packets_seen++;
         if (pkt_new) new_seen++;
       end
@@ -539,6 +555,9 @@ module tb;
       hdr = pkt[0];
       idx = -1;
       if (mode == 3 && hdr[27:22] < 6'd32) continue;
+      // a request of the old generation that the memory took before the change is answered, and
+      // the far requester drops the answer by its tag
+      if (mode == 5 && int'(hdr[24:22]) == old_gen_tag) continue;
       if (hdr[63]) begin
         foreach (pending_w[i]) if (idx < 0 && pending_w[i].id == hdr[61:56]) idx = i;
         if (idx < 0) begin
@@ -623,16 +642,42 @@ module tb;
   bit hold_sop[$];
   bit hold_eop[$];
 
+  // the receiver takes the generation in a cycle in which the completer presents nothing of the old
+  // one, and the completer sees it from the next cycle
+  int hold_cycles;
+  int take_wait;
+  task automatic take_when_quiet(input logic [2:0] gen);
+    take_wait = 0;
+    do begin
+      @(posedge clk);
+      take_wait++;
+    end while (!cpl_quiet && take_wait < 20000);
+    if (!cpl_quiet) fail("the completer never let the old requests go");
+    far_gen <= gen;
+    fence_pend <= 0;
+  endtask
+
+  // the memory holds the old requests for hold_cycles after the new generation or epoch is pending
+  task automatic hold_then_release();
+    repeat (hold_cycles) begin
+      @(posedge clk);
+      if (cpl_quiet) fail("completer quiet while its memory holds requests of the old generation");
+    end
+    stall <= 0;
+  endtask
+
   initial begin
     int seed;
     int reads_only;
     int old_gen;
     int new_gen;
+    stall_reset = $test$plusargs("stall_reset");
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
     if (!$value$plusargs("ready_permille=%d", ready_permille)) ready_permille = 1000;
     if (!$value$plusargs("queue_permille=%d", queue_permille)) queue_permille = 1000;
     if (!$value$plusargs("interleave=%d", interleave)) interleave = 1;
+    if (!$value$plusargs("hold=%d", hold_cycles)) hold_cycles = 50;
     r_last_id = -1;
     errors = 0;
     packets_seen = 0;
@@ -644,6 +689,7 @@ module tb;
     cw_valid = 0;
     cw_seg_v = 0;
     peer_reset = 0;
+    fence_pend = 0;
     stale_count = 0;
     stall = 0;
     gen_check = 0;
@@ -706,12 +752,14 @@ module tb;
       if (!(awvalid && old_gen_addr(awaddr) && arvalid && old_gen_addr(araddr)))
         fail($sformatf("old generation write and read not held on m_axi before the change: AW %0d %h, AR %0d %h", awvalid, awaddr, arvalid, araddr));
 
-      // new generation: the rest of the cut write, an old header replayed, then new requests
+      // new generation: pending until the memory has let the old requests go, then the rest of the
+      // cut write, an old header replayed, and new requests
+      old_gen_tag = old_gen;
       do new_gen = 1 + $urandom_range(6); while (new_gen == old_gen);
-      far_gen <= 3'(new_gen);
-      @(posedge clk);
+      fence_pend <= 1;
+      hold_then_release();
+      take_when_quiet(3'(new_gen));
       gen_check <= 1;
-      stall <= 0;
       while (hold.size() > 0) begin
         stream.push_back(hold.pop_front());
         stream_sop.push_back(hold_sop.pop_front());
@@ -726,12 +774,16 @@ module tb;
                     ) + 64 * $urandom_range(7), {peer_epoch, 3'(new_gen)});
       end
     end
+    stream_words = stream.size();
     while (stream.size() > 0 || burst_open) begin
       @(posedge clk);
       peer_reset <= 0;
-      if (mode == 3 && reset_cycle == 0 && packets_seen >= 30) begin
+      if (mode == 3 && reset_cycle == 0 && (stall_reset ? stall &&
+          ((awvalid && !awready) || (arvalid && !arready) || (wvalid && !wready)) :
+          packets_seen >= 30)) begin
         // new far epoch: it is seen first, the pulse follows once the link has been down a
-        // while, the rest of the old stream never arrives and new requests follow
+        // while, the rest of the old stream never arrives and new requests follow once the
+        // receiver has taken the epoch
         cw_valid <= 0;
         cw_seg_v <= 0;
         peer_epoch <= 3'd5;
@@ -753,7 +805,20 @@ module tb;
         end
         @(posedge clk);
         peer_reset <= 0;
+        fence_pend <= 1;
+        if (stall_reset) hold_then_release();
+        take_when_quiet(far_gen);
         continue;
+      end
+      // with +stall_reset the memory stops taking requests and W beats once half the stream is
+      // sent, and the stream waits until one is held on m_axi for the reset
+      if (mode == 3 && stall_reset && reset_cycle == 0) begin
+        if (2 * stream.size() < stream_words) stall <= 1;
+        if (stall) begin
+          cw_valid <= 0;
+          cw_seg_v <= 0;
+          continue;
+        end
       end
       if (cpl_room) begin
         next_beat();

@@ -38,6 +38,9 @@ module retry_end #(
   // own requester generation, changed by the bench only while the link is down
   logic [2:0] gen = 3'd1;
   logic [2:0] rr_far_gen;
+  // completer stand-in: an old request held on m_axi while cpl_quiet is low
+  logic rr_fence_pend;
+  logic cpl_quiet = 1'b1;
 
   function automatic void fail(string why);
     $display("TEST FAILED: side %0d %s", SIDE, why);
@@ -218,6 +221,8 @@ module retry_end #(
       .rr_retrain(rr_retrain),
       .rr_attempts(rr_attempts),
       .rr_far_gen(rr_far_gen),
+      .rr_fence_pend(rr_fence_pend),
+      .cpl_quiet(cpl_quiet),
       .rr_ev_seq_gap(rr_ev_seq_gap)
   );
 
@@ -689,6 +694,45 @@ module tb;
     retrains++;
   endtask
 
+  // both completers hold an old request on m_axi for len cycles after the link is up again: no
+  // new generation is taken, no attempt or acknowledge timeout is counted and nothing retrains
+  // meanwhile, and every request sent in the hold is a SEQ_SYNC
+  int unsigned held_starts = 0;
+  int unsigned held_requests = 0;
+  int unsigned hold_count = 0;
+  bit holding = 0;
+  logic [2:0] hold_gen[2];
+  int unsigned hold_ack_timeouts[2];
+  task automatic cpl_hold(int len);
+    hold_gen[0] = u_a.rr_far_gen;
+    hold_gen[1] = u_b.rr_far_gen;
+    hold_ack_timeouts = ack_timeouts;
+    u_a.cpl_quiet = 1'b0;
+    u_b.cpl_quiet = 1'b0;
+    holding = 1;
+    repeat (len) @(posedge clk);
+    holding = 0;
+    if (ack_timeouts != hold_ack_timeouts)
+      fail($sformatf("acknowledge timeouts during a hold: %0d and %0d", ack_timeouts[0] - hold_ack_timeouts[0],
+                     ack_timeouts[1] - hold_ack_timeouts[1]));
+    u_a.cpl_quiet = 1'b1;
+    u_b.cpl_quiet = 1'b1;
+    hold_count++;
+  endtask
+
+  always @(posedge clk)
+    if (holding) begin
+      if (u_a.rr_far_gen != hold_gen[0] || u_b.rr_far_gen != hold_gen[1])
+        fail("a new generation was taken while the completer held an old request");
+      if (u_a.rt_attempts != 0 || u_b.rt_attempts != 0 || retrain_req != 0)
+        fail($sformatf("attempts %0d and %0d, retrain request %b during a hold", u_a.rt_attempts,
+                       u_b.rt_attempts, retrain_req));
+      held_starts += u_a.u_rx.rr_start_held + u_b.u_rx.rr_start_held;
+      if ((u_a.u_rx.rr_req_valid && !u_a.u_rx.rr_req_sync) || (u_b.u_rx.rr_req_valid && !u_b.u_rx.rr_req_sync))
+        fail("a RETRY_REQUEST was sent during a hold");
+      held_requests += u_a.u_rx.rr_req_valid + u_b.u_rx.rr_req_valid;
+    end
+
   task automatic degrade(bit lossy, int len);
     freeze <= 1'b1;
     chan_lossy[0] <= lossy;
@@ -777,6 +821,10 @@ module tb;
         link_event(1'b0);
       end else if (retrain_every != 0 && $urandom_range(retrain_every - 1) == 0) link_event(1'b0);
       else if (reset_every != 0 && $urandom_range(reset_every - 1) == 0) link_event(1'b1);
+      else if (test == "cpl_hold" && $urandom_range(7999) == 0) begin
+        link_event($urandom_range(1));
+        cpl_hold(2000 + $urandom_range(4000));
+      end
       else if (freeze_every != 0 && $urandom_range(freeze_every - 1) == 0)
         degrade(1'b1, 100 + $urandom_range(200));
       else if (freeze_kick) begin
@@ -835,6 +883,12 @@ module tb;
     if ((test == "retrain" || test == "peer_reset") && retrains < 3) fail("too few link events");
     if (test == "attempts" && retrain_reqs == 0) fail("no retrain request");
     if (test == "resume_loss" && (u_a.resumes_lost + u_b.resumes_lost) == 0) fail("no lost resume");
+    if (test == "cpl_hold") begin
+      $display("holds %0d, replay starts held %0d, requests sent in holds %0d", hold_count, held_starts,
+               held_requests);
+      if (hold_count < 3 || held_starts == 0 || held_requests < 2 * hold_count)
+        fail("too few holds, held replay starts or requests in holds");
+    end
     if (freeze_reqs != 0) fail("retrain requested during a freeze");
     $display("TEST PASSED");
     $finish;
