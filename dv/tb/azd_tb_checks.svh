@@ -16,6 +16,8 @@ logic [AZD_POOL_ROW_W:0] pool_xoff[2];
 logic [7:0] unack_limit[2];
 // the retry transmitter would send a new beat but its window of unacknowledged beats is full
 logic window_full[2];
+// state of the retry receiver, zero in C2C
+logic [1:0] rx_retry_state[2];
 // the C2C file list sets the define, since Verilator resolves hierarchical names in unbuilt branches too;
 // a netlist in place of the top has none of these signals
 `ifdef AZD_TB_PORTS_ONLY

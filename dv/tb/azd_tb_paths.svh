@@ -39,3 +39,7 @@ assign window_full[0] = side_a.u_dut.u_core.g_retry.u_retry_tx.lm_link_up && sid
 assign window_full[1] = side_b.u_dut.u_core.g_retry.u_retry_tx.lm_link_up && side_b.u_dut.u_core.g_retry.u_retry_tx.rt_synced_nx &&
     !side_b.u_dut.u_core.g_retry.u_retry_tx.rt_link_pend_nx && !side_b.u_dut.u_core.g_retry.u_retry_tx.rt_start_pend_nx && !side_b.u_dut.u_core.g_retry.u_retry_tx.rt_replay_nx &&
     AZD_SEQ_W'(side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ns_next - side_b.u_dut.u_core.g_retry.u_retry_tx.rt_ack_new) >= side_b.u_dut.u_core.g_retry.u_retry_tx.rt_limit;
+
+// retry receiver state, read by the completer hold test
+assign rx_retry_state[0] = side_a.u_dut.u_core.g_retry.u_retry_rx.rr_state;
+assign rx_retry_state[1] = side_b.u_dut.u_core.g_retry.u_retry_rx.rr_state;

@@ -25,3 +25,4 @@ assign tx_acked = '{2{'0}};
 assign tx_next = '{2{'0}};
 assign unack_limit = '{2{'0}};
 assign window_full = '{2{1'b0}};
+assign rx_retry_state = '{2{'0}};
