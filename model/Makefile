@@ -41,6 +41,10 @@ $(BUILD)/tunnel_fence.m: tunnel_fence.m | $(BUILD)
 $(BUILD)/tunnel_fence_any_idle.m: tunnel_fence.m | $(BUILD)
 	sed 's/^  ANY_IDLE: false;/  ANY_IDLE: true;/' $< > $@
 
+# the new generation taken while the completer still presents an old request, which must fail; run by hand
+$(BUILD)/tunnel_fence_no_hold.m: tunnel_fence.m | $(BUILD)
+	sed 's/^  HOLD: true;/  HOLD: false;/' $< > $@
+
 $(BUILD)/%.c: $(BUILD)/%.m
 	rumur --threads $(THREADS) --output $@ $<
 

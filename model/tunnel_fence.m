@@ -3,7 +3,9 @@
 -- Each numbered beat carries one request, numbered in packing order, so a request's number
 -- is its index. The retry protocol is reduced to what orders the fence: link beats and
 -- numbered beats in one lossy stream, b's request for a replay, a's replay from its oldest
--- unacknowledged beat, and b dropping beats below its commit point.
+-- unacknowledged beat, and b dropping beats below its commit point. The completer queues the
+-- requests it takes and presents one at a time on m_axi, where the memory accepts it at any
+-- later moment; a write with its data is one request.
 
 const
   REQS: 3;
@@ -15,6 +17,9 @@ const
   -- the announcement rule: false is the link beat pair of the design, true takes the
   -- generation from any IDLE link beat and accepts every REPLAY_START
   ANY_IDLE: false;
+  -- the exchange waits while the completer presents a request of the generation it holds and a
+  -- newer one is pending; false takes the new generation regardless
+  HOLD: true;
 
 type
   req_t: 0..REQS-1;
@@ -61,6 +66,10 @@ var
   latch_v: boolean;
   latch_g: gen_t;
   cgen: gen_t;
+  pend: boolean;
+  queued: array [req_t] of boolean;
+  pres_v: boolean;
+  pres: req_t;
   delivered: array [req_t] of boolean;
   executed: array [req_t] of boolean;
   resp: array [req_t] of boolean;
@@ -100,14 +109,41 @@ begin
   undefine latch_g;
 end;
 
+-- the oldest queued request is presented as soon as m_axi is free, and none while a newer
+-- generation is pending
+procedure present_next();
+var found: boolean;
+begin
+  found := pres_v | (HOLD & pend);
+  for r: req_t do
+    if queued[r] & !found then
+      queued[r] := false;
+      pres_v := true;
+      pres := r;
+      found := true;
+    end;
+  end;
+end;
+
 procedure deliver(r: req_t);
 begin
   delivered[r] := true;
   if rgen[r] = cgen then
-    assert !executed[r] "a request executes twice";
-    executed[r] := true;
-    resp[r] := true;
+    assert !executed[r] & !queued[r] & !(pres_v & pres = r) "a request executes twice";
+    queued[r] := true;
+    present_next();
   end;
+end;
+
+-- b takes a generation: requests of an older one that it has not presented are dropped
+procedure take_gen(g: gen_t);
+begin
+  cgen := g;
+  pend := false;
+  for r: req_t do
+    if queued[r] & rgen[r] != g then queued[r] := false; end;
+  end;
+  present_next();
 end;
 
 startstate
@@ -143,6 +179,10 @@ begin
   latch_v := false;
   undefine latch_g;
   cgen := 1;
+  pend := false;
+  for r: req_t do queued[r] := false; end;
+  pres_v := false;
+  undefine pres;
 end;
 
 -- requester a
@@ -252,17 +292,18 @@ begin
     end;
   case F_IDLE:
     if ANY_IDLE then
-      cgen := m.g;
+      take_gen(m.g);
     else
       latch_v := true;
       latch_g := m.g;
+      if m.g != cgen then pend := true; end;
     end;
   case F_START:
     if rx = RX_LIVE then
       rx := RX_WAIT;
-    elsif latch_v | ANY_IDLE then
+    elsif (latch_v | ANY_IDLE) & !(HOLD & pend & pres_v) then
       assert m.sq <= exp "a replay starts above the commit point";
-      if !ANY_IDLE then cgen := latch_g; end;
+      if !ANY_IDLE then take_gen(latch_g); end;
       rx := RX_LIVE;
     end;
   case F_BAD:
@@ -270,6 +311,21 @@ begin
     undefine latch_g;
     if rx = RX_LIVE then rx := RX_WAIT; end;
   end;
+end;
+
+-- completer b and its memory
+
+rule "b's memory accepts the presented request"
+  pres_v
+==>
+begin
+  assert !executed[pres] "a request executes twice";
+  assert rgen[pres] = cgen "a request of an older generation is accepted after the exchange";
+  executed[pres] := true;
+  resp[pres] := true;
+  pres_v := false;
+  undefine pres;
+  present_next();
 end;
 
 -- link
@@ -331,6 +387,9 @@ invariant "a request fenced at a failure never executes"
 
 invariant "b never skips a request"
   exp <= ns;
+
+invariant "b presents only requests of the generation it holds"
+  pres_v -> rgen[pres] = cgen;
 
 liveness "every accepted request is answered"
   forall r: req_t do r >= acc | st[r] != R_OPEN end;
