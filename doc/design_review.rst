@@ -6,7 +6,7 @@ it: operations that meet on the same state, full queues, errors and resets
 in mid-operation, and its budgets. Every fault below was shown with a
 failing case, and the plan was fixed as stated. Rows R1 to R12 come from the
 first review and rows C1 to C6 from a second review of the fixed plan. Rows
-D1 to D9 come from a review of the landed D2D design, and D10 to D16 from
+D1 to D9 come from a review of the landed D2D design, and D10 to D17 from
 the work on the tunnel at failures and resets and on the doorbell buffer.
 
 .. list-table::
@@ -333,3 +333,23 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        far requester, and reads and drops the rest of a write packet already
        started.
      - cpl_gen_change, cpl_gen_change_b, top_link_fail_inflight
+   * - D17
+     - The far memory holds AWREADY, WREADY and ARREADY low while the
+       completer presents a request, with its first W beat, of a requester
+       that then enters FAIL or is reset. The requester ends the request
+       with SLVERR, the link returns and the exchange completes, and when
+       the memory raises its ready signals the held address is accepted and
+       the beat written with its strobes. AXI4 lets the completer withdraw
+       neither the address nor the beat.
+     - data integrity
+     - The completer presents nothing more of the old generation once the
+       IDLE link beat of the new one has arrived or a peer reset has been
+       seen, and sends the rest of presented writes with WSTRB zero. The
+       receiver takes the new generation or epoch only in a cycle in which
+       no address and no W beat with strobes of the old one waits on
+       ``m_axi``, and until then refuses the REPLAY_START and asks again
+       with SEQ_SYNC, which counts no attempt. The memory's AXI4 obligation
+       to raise its ready signals bounds the wait.
+     - Murphi model tunnel_fence (its HOLD variant shows the case),
+       cpl_gen_change_hold, cpl_peer_reset_held, completer checker
+       (a_old_accept, a_take_quiet), top_cpl_held_fence

@@ -329,14 +329,29 @@ once, and never after the link is up again and the exchange has completed:
   transmit queue and every request in the replay buffer that the far side
   had not committed.
 * before the far completer takes the new generation, when the far side had
-  received it. That is at most one request round trip after the link is up
-  again on both sides (158 beats at 32 blocks of skew, measured by ``make test``,
-  top_fc_loop) plus one retry timeout per exchange beat lost to an error.
-  The completer takes the new generation in the cycle after its receiver
-  accepts the REPLAY_START, before the first replayed beat. A request that
-  it had issued by then stays issued, and every request of the old
-  generation that it still holds unissued is dropped in that cycle, even
-  one that waits for AWREADY or ARREADY of the far memory.
+  received it. The completer takes it in the cycle after its receiver
+  accepts the REPLAY_START, before the first replayed beat, and every
+  request of the old generation that it has not presented on ``m_axi`` by
+  then is dropped. The completer presents no further request of the old
+  generation once the IDLE link beat that carries the new one has arrived.
+  A request already presented cannot be withdrawn, so the receiver accepts
+  the REPLAY_START only in a cycle in which no address and no W beat with
+  nonzero strobes of the old generation waits on ``m_axi`` for its ready
+  signal. The remaining beats of a write whose address was presented are
+  sent with WSTRB zero from that IDLE link beat on.
+
+The exchange therefore completes within one request round trip after the
+later of two events, the link being up again on both sides and the far
+memory accepting the last address and W beat with strobes that the
+completer presented of the old generation, plus one retry timeout per
+exchange beat lost to an error. The request round trip is 158 beats at 32
+blocks of skew (``make test``, top_fc_loop). A memory that never holds a
+ready signal low adds no cycle. While the exchange waits, the link direction
+toward the completer carries no packet, doorbell or request, which wait in
+the far transmitter and are delivered once and in order afterwards. The wait
+is bounded by the memory's AXI4 obligation to raise the ready signals, it
+counts no retry attempt and it starts no retrain (:doc:`retry`, Completer
+hold).
 
 Packet channels and doorbells are replayed across the failure without loss,
 and requests accepted after the link is up again carry the new generation
@@ -427,17 +442,22 @@ packet is open.
 The completer tags every response with the epoch and tag of its request.
 When the far side is reset, the completer drops the requests of the old
 epoch that it has not issued, and the request words still in its input
-buffer. When it takes a new generation of the far requester, it drops the
-requests it has not issued in the same way but keeps reading the link, and
-the rest of a write packet already started is read and dropped. A request
+buffer. When it learns of a new generation of the far requester, it drops
+the requests it has not issued in the same way but keeps reading the link,
+and the rest of a write packet already started is read and dropped. After a
+peer reset, and from the IDLE link beat that announces a new generation, the
+completer presents no new address until its receiver has taken the new epoch
+or generation, and its receiver takes it only once no address and no W beat
+with strobes of the old one waits on ``m_axi`` (Requester port). A request
 of an earlier generation of the far requester is read from the link and
-dropped with its data beats, without a response. Requests already issued
-are finished on ``m_axi`` and their responses are discarded. A write whose
-data had not all been sent on ``m_axi`` is finished with the remaining
-beats sent with WSTRB all zero, so no byte is written that was not sent. From then on the completer refuses every request whose EPOCH
-is not its own epoch, whose tag names a far epoch other than the one the
-far side now sends, or whose generation is not the one its receiver took
-with the last accepted REPLAY_START, without issuing it.
+dropped with its data beats, without a response. Requests already issued are
+finished on ``m_axi`` and their responses are discarded. A write whose data
+had not all been sent on ``m_axi`` is finished with the remaining beats sent
+with WSTRB all zero, so no byte is written that was not sent. From then on
+the completer refuses every request whose EPOCH is not its own epoch, whose
+tag names a far epoch other than the one the far side now sends, or whose
+generation is not the one its receiver took with the last accepted
+REPLAY_START, without issuing it.
 
 Doorbell
 --------

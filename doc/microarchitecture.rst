@@ -661,6 +661,19 @@ The parser drops a request, with its data beats, when its EPOCH field is not
 ``lm_epoch`` or the epoch bits of its TAG are not ``lm_peer_epoch``, the
 far side's epoch as last seen.
 
+The parser also drops a request whose generation is not ``rr_far_gen``. A
+change of ``rr_far_gen`` empties both FIFOs and marks every slot stale, the
+rest of a write packet already started is read and dropped, and writes whose
+data is not all sent finish with WSTRB zero. While ``rr_fence_pend`` is high
+(a new far generation or epoch that the receiver has not taken yet) the
+parser and the issue stop, and its first cycle does the same as a change of
+``rr_far_gen`` except for the stale marks, so responses keep flowing. The
+AW, AR and W registers keep what they present. ``cpl_quiet`` is high when
+none of them holds an address, or a W beat with strobes, that is not
+accepted in that cycle. It is combinational from the ready inputs of
+``m_axi``, so a memory that accepts at once never delays the exchange
+(:doc:`retry`, Completer hold).
+
 On ``lm_peer_reset`` the channel 64 buffer, the parser and both FIFOs are
 emptied, and every slot in use is marked stale. Transactions in the AW, AR
 and W registers and those already accepted run to their end on ``m_axi``.

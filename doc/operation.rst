@@ -89,7 +89,11 @@ On a peer reset the surviving side does the following:
   response buffer and drops the requests not yet sent;
 * drops the completer requests of the old epoch not yet issued, finishes
   those already issued on ``m_axi`` and discards their responses, and from
-  then on refuses requests whose tag names an earlier far epoch;
+  then on refuses requests whose tag names an earlier far epoch. Its
+  receiver takes the new epoch in the exchange only once no address and no
+  W beat with strobes of the old epoch waits on ``m_axi``, so the memory
+  accepts none of them after the exchange (:doc:`interface`, Requester
+  port);
 * closes every partial packet on its egress ports with the error flag;
 * discards doorbell messages in flight.
 

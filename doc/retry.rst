@@ -144,7 +144,11 @@ sequence field or     abort,        drop    drop     request, WAIT
 fold off the count    SETTLE
 REPLAY_START with an  abort,        drop    accept,  restart the count
 id of ours, after an  SETTLE                DISCARD
-IDLE link beat
+IDLE link beat, not
+held by the
+completer
+the same, held by     abort,        drop    drop     request, WAIT
+the completer         SETTLE
 REPLAY_START with     abort,        drop    drop     request, WAIT
 another id, or with   SETTLE
 no IDLE before it
@@ -209,6 +213,52 @@ before its own link can come up again), and a halt of the far receiver
 forgets the generation it holds. An IDLE beat sent before a change can
 therefore never pair with a REPLAY_START sent after it.
 
+Completer hold
+--------------
+
+A new far generation or epoch is pending from the IDLE link beat whose
+generation differs from ``rr_far_gen``, and from every ``lm_peer_reset``,
+until the receiver accepts a REPLAY_START. While it is pending
+(``rr_fence_pend``) the completer presents no new request on ``m_axi`` and
+sends the remaining beats of writes already presented with WSTRB zero. A
+request already presented cannot be withdrawn, because AXI4 keeps VALID and
+the payload until the handshake, so the completer reports ``cpl_quiet``
+when no address and no W beat with nonzero strobes waits for its ready
+signal, counting a handshake in the same cycle as done. A REPLAY_START that
+would take a pending generation or epoch while ``cpl_quiet`` is low is held:
+it is dropped in WAIT, and in DISCARD it ends the discard with a request. The
+generation pair and the far transmitter are unchanged, so every beat after
+the held REPLAY_START is replayed later.
+
+Every request sent from a hold until the completer is quiet again is a
+SEQ_SYNC. It counts no attempt and no REPLAY, and it makes the far transmitter
+restart its replay, which restarts its acknowledge timer. The retry timeout
+keeps running and sends such a SEQ_SYNC on expiry, so the far acknowledge
+timeout, which must be longer, never fires during a hold and the far side
+counts no attempt either. When ``cpl_quiet`` rises the receiver sends a
+SEQ_SYNC at once instead of waiting for the timeout, and the exchange
+completes one request round trip later. Nothing is committed during a hold,
+so the far transmitter keeps every beat of the window and the packet
+channels, doorbells and requests behind the hold lose and repeat nothing.
+With RETRY_TIMEOUT 0 only the rise of ``cpl_quiet`` asks again, and a hold
+longer than eight acknowledge timeouts then ends in a retrain of the far
+transmitter.
+
+A memory that accepts every address and W beat in the cycle it is presented
+never holds the exchange, because the completer stops presenting in the
+cycle after the IDLE link beat and the REPLAY_START comes at the earliest in
+that cycle.
+
+=================  =====  ===  ==============================================
+Signal             Width  Dir  Meaning
+=================  =====  ===  ==============================================
+rr_fence_pend      1      out  a new far generation or epoch is pending, from
+                               flops
+cpl_quiet          1      in   the completer presents no address and no W
+                               beat with strobes that waits for its ready
+                               signal, from ``m_axi`` in the same cycle
+=================  =====  ===  ==============================================
+
 Timeouts and attempts
 ---------------------
 
@@ -233,12 +283,13 @@ the acknowledge timeout must exceed the retry timeout, so that normal
 recovery is never cut short. A shorter retry timeout still makes progress,
 because the answer to any recent request is accepted.
 
-A receive attempt is a RETRY_REQUEST. A transmit attempt is an acknowledge
-timeout. Each count is cleared by progress (the commit point or the far
-acknowledge moving on) and at link-up. When a ninth attempt without
-progress would start, the unit raises ``rt_retrain_req`` instead, which
-makes eight failed attempts force a retrain. Replays, acknowledge timeouts
-and sequence gaps are counted in REPLAY, ACK_TIMEOUT and SEQ_GAP.
+A receive attempt is a RETRY_REQUEST, and a SEQ_SYNC is never one. A
+transmit attempt is an acknowledge timeout. Each count is cleared by
+progress (the commit point or the far acknowledge moving on) and at link-up.
+When a ninth attempt without progress would start, the unit raises
+``rt_retrain_req`` instead, which makes eight failed attempts force a
+retrain. Replays, acknowledge timeouts and sequence gaps are counted in
+REPLAY, ACK_TIMEOUT and SEQ_GAP.
 
 Degrade, retrain and reset
 --------------------------
@@ -352,7 +403,9 @@ retry_tx_pipe  the transmit pipeline cycle by cycle: slot plan, input stage,
 tunnel_fence   tunnel requests of one direction across link failures, retrains
                and returns: the requester generation, the IDLE and REPLAY_START
                pair, damaged beats of every kind, lost requests, the completer's
-               refusal of old generations and the responses of executed requests
+               refusal of old generations, a request that the completer presents
+               and its memory accepts at any later moment, the completer hold
+               of the exchange, and the responses of executed requests
 =============  ==================================================================
 
 Sizes: sequence space 4, window 2, 2 words per beat, data runs of at most 2
@@ -364,21 +417,31 @@ thousand states).
 
 The fence model checks that a request fenced at a failure (one not yet
 delivered to the completer when the requester ended it with SLVERR) never
-executes, and that from every state a state with every accepted request
-answered can be reached. Its sizes are 3 requests, 3 generations, 2
-failures and 1 retrain, a window of 2 and 3 beats in flight. It took 127 s
-on 3 threads (4.3 million states). It leaves out packet channels, the
-sequence fold, request ids (every REPLAY_START answers a current request),
-peer resets and epochs, generation wrap (no request outlives seven
-failures), and freezes, in which one receiver halts while the far
-transmitter stays up. A failure takes the link of both sides down at once.
-After a freeze the far transmitter may send a REPLAY_START without a new
-IDLE beat, and the receiver still holds a generation then, because every
-beat it receives in the round trip of its SEQ_SYNC is an IDLE link beat or
-a numbered beat, and a numbered beat makes the transmitter send an IDLE
-beat before the REPLAY_START. With
-the switch ``ANY_IDLE`` (the completer takes the generation from any IDLE
-link beat and every REPLAY_START is accepted) it fails, and both
+executes, that the completer presents only requests of the generation it
+holds, that its memory never accepts a request of an older generation than
+the completer holds, and that from every state a state with every accepted
+request answered can be reached. The last property shows that the hold ends
+once the memory accepts. A request executes when the memory accepts it, and
+a write with its data is one request. The completer queues the requests it
+takes, presents the oldest as soon as ``m_axi`` is free and no newer
+generation is pending, and drops the queued ones of an older generation when
+it takes a new one. Its sizes are 3 requests, 3 generations, 2 failures and
+1 retrain, a window of 2 and 3 beats in flight. It took 90 s on 8 threads of
+a shared machine (6.5 million states, ``make model``). It leaves out packet
+channels, the sequence fold, request ids (every REPLAY_START answers a
+current request), peer resets and epochs (whose hold is the same rule),
+generation wrap (no request outlives seven failures), freezes, in which one
+receiver halts while the far transmitter stays up, a completer slower to
+present than the model, W beats with zero strobes and the counting of
+attempts. A failure takes the link of both sides down at once. After a
+freeze the far transmitter may send a REPLAY_START without a new IDLE beat,
+and the receiver still holds a generation then, because every beat it
+receives in the round trip of its SEQ_SYNC is an IDLE link beat or a
+numbered beat, and a numbered beat makes the transmitter send an IDLE beat
+before the REPLAY_START. With the switch ``ANY_IDLE`` (the completer takes
+the generation from any IDLE link beat and every REPLAY_START is accepted)
+it fails, and with ``HOLD`` false (the receiver takes a new generation while
+the completer presents a request of the old one) it fails too. The
 counterexamples are in the table below.
 
 The models leave out the following:
@@ -403,8 +466,8 @@ The models leave out the following:
 Counterexamples
 ---------------
 
-The first six rows and the last two were found by the models, the others by
-the unit test.
+The first six rows and the last three are counterexamples of the models, and
+the others were found by the unit test.
 Each was fixed by the rule given, and the models or the test now pass.
 
 ======================================  ======================================  ===================
@@ -452,6 +515,12 @@ return reached the completer before                                             
 any IDLE beat of the new generation,
 was refused without a response and
 stayed outstanding for good
+tunnel_fence without the hold: a        the receiver takes a new generation     top_cpl_held_fence,
+request presented and held by the       only while the completer presents       axi_cpl
+memory, a failure that ended it with    nothing of the old one, and the         cpl_gen_change_hold
+SLVERR, the exchange completed, and     completer presents nothing more once
+the memory accepted the request         the new one is pending
+afterwards
 ======================================  ======================================  ===================
 
 The pipeline model also showed that a replayed beat must be planned only

@@ -108,7 +108,11 @@ tx_sched       burst sizes for every packet length 1 to 2048 with and without
 pack           BurstShort spacing, idle padding, three bursts closed in one
                beat, doorbell insertion at the next burst boundary
 retry          retry transmitter and receiver over a lossy channel, errors in
-               sequence and CRC fields, acknowledge loss alone
+               sequence and CRC fields, acknowledge loss alone, and completers
+               that hold an old request for 2,000 to 6,000 cycles after each
+               link event (``retry_cpl_hold``): no generation taken, no
+               attempt, acknowledge timeout or retrain and only SEQ_SYNC
+               requests during the hold, nothing lost afterwards
 replay         the environment of the replay proof below at random, episode by
                episode, with the proof's properties as concurrent assertions
 reasm          interleaved bursts of many channels, stalled channels, row
@@ -145,11 +149,17 @@ axi_cpl        requests in bursts of up to 32 words, responses against a
                requests meant for an earlier epoch of the completer's side or
                sent in an earlier epoch of the far side mixed into the stream,
                none of which reaches ``m_axi``, and a new generation of the
-               far requester while a stalled memory holds requests of the old
-               one (``cpl_gen_change``): no request of the old generation is
-               presented on ``m_axi`` after it, a write whose data is cut by
-               it is dropped whole, and the requests that follow are
-               answered, and each of these with a
+               far requester while a stalled memory holds a write with its
+               first beat and a read of the old one (``cpl_gen_change``,
+               ``cpl_gen_change_hold``): the bench, standing in for the
+               receiver, takes the generation only once ``cpl_quiet`` is
+               high, which must stay low while the memory stalls; no request
+               of the old generation is presented or accepted, and no beat
+               with strobes of it written, after the change, a write whose
+               data is cut by it is dropped whole, and the requests that
+               follow are answered; a new far epoch with a write or a read
+               held by a stalled memory (``cpl_peer_reset_held``), taken in
+               the same way, and each of these with a
                memory that interleaves the read data of up to 4, 8 or 32
                reads (``+interleave=N``): every beat leaves in ``m_axi``
                order with its OFFSET, END and packet ends as the link format
@@ -312,6 +322,15 @@ top_fence_link_damage    requests wait in both channel 64        no fenced reque
                          or the IDLE words and the first
                          REPLAY_START while new requests are
                          accepted (+damage=2)
+top_cpl_held_fence       side b's memory holds every ready low   side b's receiver completes the
+                         while it presents the first of six      exchange only after the memory
+                         requests of side a, side a enters FAIL  accepted the held requests, no
+                         for 300 cycles (or its core is reset    address and no W beat with strobes
+                         with +core_reset), and the memory       of side a's old requests accepted
+                         raises its ready signals 500 cycles     after it, no retrain, no
+                         (+hold=N) after the link is up again    acknowledge timeout and ATTEMPTS 0
+                                                                 during the hold, exact tunnel
+                                                                 traffic afterwards
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle
