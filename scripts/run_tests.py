@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures as cf
 import os
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -40,15 +41,22 @@ def benches(selected):
 
 
 def read_runs(list_file):
-    """Each line is 'name plusargs... [# known-issue: reason]'."""
+    """Each line is 'name plusargs... [# known-issue: reason | expect: text of the expected failure]'.
+
+    The third field of a run is the expected failure text of a known-issue row, "" for such a row
+    without one, and None for any other row.
+    """
     runs = []
     for line in list_file.read_text().splitlines():
         text, _, comment = line.partition("#")
         words = text.split()
         if not words:
             continue
-        known = comment.strip().startswith("known-issue")
-        runs.append((words[0], words[1:], known, comment.strip()))
+        comment = comment.strip()
+        expected = None
+        if comment.startswith("known-issue"):
+            expected = comment.partition("| expect:")[2].strip()
+        runs.append((words[0], words[1:], expected, comment))
     return runs
 
 
@@ -69,7 +77,44 @@ def test_passed(code, text):
     return code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
 
 
-def run_one(name, test, args, timeout, build=BUILD):
+# lines that report a failure, and the lines with which the testbench or the simulator ends any
+# failing run: the testbench's error total and its closing $fatal, and the stop after every $fatal
+# or failed assertion
+FAILURE = re.compile(r"TEST FAILED|Error|%Fatal|further errors are counted")
+CLOSING = re.compile(r"^TEST FAILED: \d+ errors$|%Fatal: .*: TEST FAILED$|%Error: \S+: Verilog \$stop$")
+
+
+def failure_lines(text):
+    return [l.strip() for l in text.splitlines() if FAILURE.search(l)]
+
+
+def known_failure(code, text, expected):
+    """Whether a failing run of a known-issue row failed exactly as its row says.
+
+    Every failure line must hold the expected text or be a closing line, at least one must hold
+    it, and the run must have stopped through the testbench or an assertion (exit code 1 and the
+    simulator's stop line), so a crash, a watchdog, a second check or an error that is counted and
+    not printed makes the run a failure. Returns (known, reason).
+    """
+    if not expected:
+        return False, "known-issue row without the text of its expected failure ('| expect: ...')"
+    lines = failure_lines(text)
+    other = [l for l in lines if expected not in l and not CLOSING.search(l)]
+    if other:
+        return False, f"failure other than the listed one: {other[0]}"
+    matched = [l for l in lines if expected in l]
+    if not matched:
+        bad = [l for l in lines if not CLOSING.search(l)] or lines
+        return False, (f"the listed failure '{expected}' is absent: "
+                       + (bad[0] if bad else f"exit code {code}, no TEST PASSED line"))
+    if code != 1 or not any("Verilog $stop" in l for l in lines):
+        return False, f"the run did not end through the testbench or an assertion (exit code {code})"
+    return True, matched[0]
+
+
+def run_one(name, test, args, timeout, build=BUILD, expected=None):
+    """Run one test. A failing run of a known-issue row (expected not None) is judged by
+    known_failure and returns passed False with known True when it failed as listed."""
     exe = build / name / "Vtb"
     log = build / name / f"{test}.log"
     args = args + [f"+verilator+coverage+file+{build / name / test}.dat"]
@@ -79,14 +124,17 @@ def run_one(name, test, args, timeout, build=BUILD):
             code = subprocess.call([str(exe)] + args, cwd=ROOT, stdout=handle,
                                    stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return False, f"wall-clock limit of {timeout} s", log, time.time() - start
+        return False, False, f"wall-clock limit of {timeout} s", log, time.time() - start
     text = log.read_text(errors="replace")
     passed = test_passed(code, text)
+    known = False
     reason = ""
-    if not passed:
-        bad = [l for l in text.splitlines() if "TEST FAILED" in l or "Error" in l]
-        reason = bad[0].strip() if bad else f"exit code {code}, no TEST PASSED line"
-    return passed, reason, log, time.time() - start
+    if not passed and expected is not None:
+        known, reason = known_failure(code, text, expected)
+    elif not passed:
+        bad = [l for l in failure_lines(text) if not CLOSING.search(l)] or failure_lines(text)
+        reason = bad[0] if bad else f"exit code {code}, no TEST PASSED line"
+    return passed, known, reason, log, time.time() - start
 
 
 def read_points(data_file):
@@ -262,18 +310,19 @@ def main():
                 print(f"FAIL {name}: empty test list")
                 failed += 1
                 continue
-            for test, args, known, comment in entries:
+            for test, args, expected, comment in entries:
                 (build / name / f"{test}.dat").unlink(missing_ok=True)
-                runs.append(pool.submit(run_one, name, test, args, opts.timeout, build))
-                runs[-1].entry = (name, test, known, comment)
+                runs.append(pool.submit(run_one, name, test, args, opts.timeout, build, expected))
+                runs[-1].entry = (name, test, expected, comment)
         for job in cf.as_completed(runs):
-            name, test, known, comment = job.entry
-            ok, reason, log, secs = job.result()
+            name, test, expected, comment = job.entry
+            ok, known, reason, log, secs = job.result()
             tag = f"{name}/{test}"
-            if ok and not known:
+            listed = expected is not None
+            if ok and not listed:
                 passed += 1
                 print(f"PASS {tag} ({secs:.0f} s)", flush=True)
-            elif ok and known:
+            elif ok:
                 known_passed += 1
                 print(f"PASS {tag} ({secs:.0f} s), listed as a known issue", flush=True)
             elif known:
@@ -281,7 +330,8 @@ def main():
                 print(f"KNOWN {tag}: {reason} [{comment}]", flush=True)
             else:
                 failed += 1
-                print(f"FAIL {tag}: {reason}, see {log.relative_to(ROOT)}", flush=True)
+                note = ", listed as a known issue with another failure" if listed else ""
+                print(f"FAIL {tag}: {reason}{note}, see {log.relative_to(ROOT)}", flush=True)
 
     if known_failed or known_passed:
         print(f"known issues: {known_failed} failing as listed, {known_passed} now passing")

@@ -75,8 +75,16 @@ The test command is `make ci`. It runs:
   copy of the design and run against the test named in its row, and the
   equivalence proof of each fault that survives;
 - `make test`: every unit bench and the top-level bench of each build,
-  ending with an `N passed, N failed` line. Lines of a test list marked
-  `known-issue` run and are reported, and do not fail the run. Every bench
+  ending with an `N passed, N failed` line. A test list line that fails as a
+  listed known issue ends in a comment of the form
+  `# known-issue: reason | expect: text`, where the text after `expect:` is
+  part of the line that reports the expected failure. Such a run is reported
+  as KNOWN and does not fail `make test` only when every failure line of its
+  log holds that text, apart from the testbench's closing error total and the
+  simulator's stop line, and the run stopped through the testbench or an
+  assertion. Any other failure, a missing expected failure, a crash, a
+  watchdog or a wall-clock time-out fails the run, and a run that passes is
+  reported as passing and listed as a known issue. Every bench
   is built with line, branch and cover-point coverage, and every run writes
   its own coverage data;
 - `make coverage`: merges the data of the last `make test` and reports line
