@@ -113,7 +113,8 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
      - The attempt count and both timeouts freeze while a lane is unhealthy
        or a map change is pending. Healthy lanes are never relocked by a
        degrade.
-     - top_lane_stuck, top_lane_stuck_replay with tunnel traffic
+     - top_lane_stuck_mf2048, top_lane_stuck, top_lane_stuck_replay with
+       tunnel traffic
    * - R12
      - One bit error turns an idle word's type bits into the skip code. The
        receiver dropped it and the lane slipped a word.
@@ -182,8 +183,8 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        loop as measured, every reset threshold follows from it, and
        SHARE_LIMIT keeps share plus headroom below the slice XOFF threshold
        (:doc:`flow_control`).
-     - top_fc_loop (loop measured and checked), pool bound checker in every
-       top-level test, top_stalled_sink_replay
+     - top_fc_loop_mf2048 and top_fc_loop (loop measured and checked), pool
+       bound checker in every top-level test, top_stalled_sink_replay
    * - D2
      - The headroom ``U + H + T`` counts the acknowledge path twice, and the
        larger of ``U`` and ``T`` plus ``H`` misses the beats numbered between
@@ -191,7 +192,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
      - overflow or lost buffer space
      - The window bound is ``U + L - A`` beats after the threshold commit,
        whatever the errors, and the rate bound ``F + L`` applies without them.
-     - top_fc_loop, pool bound checker
+     - top_fc_loop_mf2048, top_fc_loop, pool bound checker
    * - D3
      - The D2D loop measured about 170 cycles against the 150 that the
        thresholds used, because the stamp, lane transmitter, parser, commit
@@ -199,7 +200,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
      - overflow (commit guard acts)
      - The budgets are replaced by the measured paths, and the thresholds use
        them rounded up.
-     - top_fc_loop
+     - top_fc_loop_mf2048, top_fc_loop
    * - D4
      - Under full load a whole row lost or repeated without a bit error, with
        no idle word in the beats after it, reached the commit point through a
@@ -242,7 +243,7 @@ the work on the tunnel at failures and resets and on the doorbell buffer.
        RETRY.UNACK_LIMIT resets to 184, and POOL_THRESH.XOFF to 284 for the
        larger headroom of 228 rows.
      - top_ack_window, top_ack_window_map8, top_ack_window_retimer,
-       top_ack_window_reverse
+       top_ack_window_reverse, each also at metaframe 2048 (``_mf2048``)
    * - D9
      - The packer placed each chunk into a 48-word buffer from any of 16
        source words at any position, which built a full crossbar of 157,000

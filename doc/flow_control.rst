@@ -99,30 +99,32 @@ with ``T`` the out-of-band loop at one beat per two cycles in the 8-lane map.
 D2D loop
 ~~~~~~~~
 
-The loop as built is measured by ``make test`` (``top_fc_loop``): slice 0 of
-side b fills with every sink stalled while side a sends to slice 0 alone,
-with 32 blocks of skew in both directions, the 16-lane map and the reset
-configuration. The calendar path ``L`` is taken for every channel of the
-slice, and the last channel to see XOFF is judged, because the chunks of one
-round carry the channels of a slice up to one round apart. The test prints
+The loop as built is measured by ``make test`` (``top_fc_loop_mf2048``):
+slice 0 of side b fills with every sink stalled while side a sends to slice 0
+alone, with 32 blocks of skew in both directions, the 16-lane map and the
+reset configuration, metaframe 2048 blocks included. ``top_fc_loop`` runs
+the same at a metaframe of 256 blocks (column At 256). The calendar path
+``L`` is taken for every channel of the slice, and the last channel to see
+XOFF is judged, because the chunks of one round carry the channels of a
+slice up to one round apart. The test prints
 each path and fails when the loop exceeds the figures that the thresholds
 below are derived from.
 
-=======================================================  ========  ============
-Path                                                     Measured  Used
-=======================================================  ========  ============
-``L``, commit to the far scheduler's XOFF, channel 0     79
-``L``, the same for the last channel of the slice        85
-``F``, beat numbered to its commit at the far side       88
-``A``, commit to the acknowledge at the far transmitter  79 to 86
-``T = F + L``, the loop, channel 0                       167       176
-``T``, the loop of the last channel                      173       188
-``Δ = L - A``, channel 0, with the shortest ``A``        0         8
-``Δ``, the last channel                                  6         20
-``H``, gate closed to the last row, beyond ``F``         5         12
-``C``, one calendar round                                          12
-beats numbered and not acknowledged, at most             158       ``U`` = 184
-=======================================================  ========  ============
+=======================================================  ========  ========  ============
+Path                                                     Measured  At 256    Used
+=======================================================  ========  ========  ============
+``L``, commit to the far scheduler's XOFF, channel 0     82        79
+``L``, the same for the last channel of the slice        88        87
+``F``, beat numbered to its commit at the far side       86        88
+``A``, commit to the acknowledge at the far transmitter  79 to 85  79 to 86
+``T = F + L``, the loop, channel 0                       168       167       176
+``T``, the loop of the last channel                      174       175       188
+``Δ = L - A``, channel 0, with the shortest ``A``        3         0         8
+``Δ``, the last channel                                  9         8         20
+``H``, gate closed to the last row, beyond ``F``         8         6         12
+``C``, one calendar round                                                    12
+beats numbered and not acknowledged, at most             158       158       ``U`` = 184
+=======================================================  ========  ========  ============
 
 ``H`` is measured as the cycles from the gate closing to the last row gained,
 beyond the longest forward path. By design at most ``2 x BurstMax / 8`` words
@@ -134,7 +136,7 @@ figures round the measured ones up. The last channel of a slice can see a
 new state up to one round ``C`` after channel 0, so its used ``T`` and ``Δ``
 are those of channel 0 plus 12. An earlier run of the design measured 84
 cycles for ``L`` of channel 0 and 11 for ``H``, so the used figures keep
-their margin over both runs. The acknowledge round trip of every case that
+their margin over every run. The acknowledge round trip of every case that
 lengthens it is measured by ``top_ack_window`` (:doc:`pipeline`).
 
 With the reset ``U = 184`` the headroom is ``12 + 12 + max(188, 184 + 20)

@@ -331,7 +331,7 @@ once, and never after the link is up again and the exchange has completed:
 * before the far completer takes the new generation, when the far side had
   received it. That is at most one request round trip after the link is up
   again on both sides (158 beats at 32 blocks of skew, measured by ``make test``,
-  top_fc_loop) plus one retry timeout per exchange beat lost to an error.
+  top_fc_loop_mf2048) plus one retry timeout per exchange beat lost to an error.
   The completer takes the new generation in the cycle after its receiver
   accepts the REPLAY_START, before the first replayed beat. A request that
   it had issued by then stays issued, and every request of the old

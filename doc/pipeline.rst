@@ -51,19 +51,21 @@ The stamp, lane transmitter, parser and commit stage exceed their budgets by
 therefore replaced by the paths measured at the top level below, and every
 threshold and the reset unacknowledged limit are derived from those. Every
 row runs with 32 blocks of skew in both directions at the reset
-configuration, and each row names its test of ``make test``.
+configuration, metaframe 2048 blocks included, and each row names its test
+of ``make test``. The same tests at a metaframe of 256 blocks (the test
+names without ``_mf2048``) measured the figures of the last column.
 
-=================================================  ==========  ============  ======================
-Path                                               Budget      Measured      Test
-=================================================  ==========  ============  ======================
-retry transmitter to commit at the far side        69 cycles   88 cycles     top_fc_loop
-commit to the far scheduler's XOFF, last channel   79 cycles   85 cycles     top_fc_loop
-flow-control loop, D2D                             150 cycles  173 cycles    top_fc_loop
-acknowledge round trip, 16-lane map                130 beats   159 beats     top_ack_window
-acknowledge round trip, 8-lane map                 130 beats   89 beats      top_ack_window_map8
-acknowledge round trip, retimers four blocks late  130 beats   167 beats     top_ack_window_retimer
-acknowledge round trip, far side replaying         130 beats   160 beats    top_ack_window_reverse
-=================================================  ==========  ============  ======================
+=================================================  ==========  ==========  =============================  =============
+Path                                               Budget      Measured    Test                           At 256 blocks
+=================================================  ==========  ==========  =============================  =============
+retry transmitter to commit at the far side        69 cycles   86 cycles   top_fc_loop_mf2048             88 cycles
+commit to the far scheduler's XOFF, last channel   79 cycles   88 cycles   top_fc_loop_mf2048             87 cycles
+flow-control loop, D2D                             150 cycles  174 cycles  top_fc_loop_mf2048             175 cycles
+acknowledge round trip, 16-lane map                130 beats   159 beats   top_ack_window_mf2048          159 beats
+acknowledge round trip, 8-lane map                 130 beats   89 beats    top_ack_window_map8_mf2048     89 beats
+acknowledge round trip, retimers four blocks late  130 beats   167 beats   top_ack_window_retimer_mf2048  167 beats
+acknowledge round trip, far side replaying         130 beats   161 beats   top_ack_window_reverse_mf2048  161 beats
+=================================================  ==========  ==========  =============================  =============
 
 The acknowledge round trip of a beat runs from its first send to the cycle in
 which its own transmitter takes the acknowledge, with 1518-byte packets on
@@ -71,7 +73,7 @@ every channel in both directions. It is counted in the new
 beats that the transmitter numbers meanwhile, which is what the window must
 hold, and the figure is the largest over both directions and every beat of a
 40,000-cycle window. In cycles the longest were 170 in the 16-lane map, 178
-with the retimers and 190 in the 8-lane map, where a beat takes two cycles
+with the retimers and 189 in the 8-lane map, where a beat takes two cycles
 and the same path therefore holds fewer beats. In the retimer row every lane
 of both directions gains one skip word per metaframe until it carries four
 extra blocks, the net limit of the lane PHY model, so every lane arrives
@@ -79,15 +81,15 @@ four blocks later. In the last row the lanes from b to a carry random errors
 at 2e-6 per bit, so side b replays while side a is measured.
 
 RETRY.UNACK_LIMIT resets to 184, 17 beats above the longest error-free round
-trip (167 beats, ``top_ack_window_retimer``), and no error-free run
+trip (167 beats, ``top_ack_window_retimer_mf2048``), and no error-free run
 waited for the window. Every ``top_ack_window`` run fails if a full window
 holds a transmitter for one cycle while its link is error-free. The limit
 stays below the 255 beats that the 256-entry replay buffer can hold
 (:doc:`retry`). A larger limit would buy margin at the cost of headroom in
 every receive buffer, because the window term sets the headroom
-(:doc:`flow_control`). While the far side replays, side a measured 160
-beats (171 cycles) and was not held either. The replaying side numbers no
-beat while it resends, so its own round trips reach 684 cycles but only 159
+(:doc:`flow_control`). While the far side replays, side a measured 161
+beats (170 cycles) and was not held either. The replaying side numbers no
+beat while it resends, so its own round trips reach 506 cycles but only 159
 beats.
 
 Other path figures built from the unit budgets:

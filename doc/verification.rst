@@ -171,7 +171,11 @@ Top-level tests
 
 Each test runs on fixed seeds, with assertions on and random backpressure on
 every port unless it says otherwise. D2D tests run the D2D build and C2C
-tests the C2C build.
+tests the C2C build. The testbench sets a metaframe of 256 blocks unless a
+test or its ``+mf_len`` argument gives another length, which shortens
+bring-up. The rate, soak and doorbell latency tests and the rows with the
+suffix ``_mf2048`` run at the reset length of 2048 blocks, and the targets of
+the requirements are judged on those runs.
 
 =======================  ======================================  ==================================
 Test                     Scenario                                Pass condition
@@ -214,13 +218,19 @@ top_ack_window           1518-byte packets on every channel      no cycle in whi
                          ``+retimer`` with skip words added up   reported; with ``+reverse`` no
                          to four blocks on every lane,           replay by side a, the window
                          ``+reverse`` with random errors on the  reported and not judged
-                         lanes from b to a
+                         lanes from b to a; each at metaframes
+                         of 256 and 2048 blocks
+top_fc_loop              slice 0 of side b fills with its sinks  the loop and the calendar lag
+                         stalled while side a sends to that      within the figures the headroom
+                         slice alone, 32 blocks of skew both     is derived from, no overflow
+                         ways, at metaframes of 256 and 2048
+                         blocks
 top_rate_one_slice       64-byte packets on even channels only   reported, not judged
 top_error_soak           1e-6 random bit errors per lane for     no corruption, loss or
                          500,000 cycles                          duplication, goodput at least 80%
                                                                  of the error-free run
-top_lane_stuck           a lane sticks mid-traffic               traffic resumes in the 8-lane map
-                                                                 within eight metaframes, no AXI
+top_lane_stuck           a lane sticks mid-traffic, at           traffic resumes in the 8-lane map
+                         metaframes of 256 and 2048 blocks       within eight metaframes, no AXI
                                                                  loss
 top_lane_stuck_replay    a lane sticks while the replay of an    the 8-lane map, DEGRADE 1, no loss
                          error burst runs
@@ -557,9 +567,9 @@ assignments only, which line coverage does not instrument. A file of
 Targets
 -------
 
-==========================================  ============  ===================
+==========================================  ============  =====================
 Figure                                      Target        Run
-==========================================  ============  ===================
+==========================================  ============  =====================
 uniform 64 to 1518 bytes, all channels      92%           top_rate_uniform
 64-byte packets, all channels               85%           top_rate_64
 64-byte packets, one slice                  reported      top_rate_one_slice
@@ -581,9 +591,9 @@ goodput at 1e-6 errors per bit per lane     80%           top_error_soak,
                                                           top_soak
 other channels of a slice with a stalled    80%           top_stalled_sink_replay
 sink, against the other slice
-stuck lane to traffic resumed               8 metaframes  top_lane_stuck
+stuck lane to traffic resumed               8 metaframes  top_lane_stuck_mf2048
 line and branch coverage                    90%           coverage
-==========================================  ============  ===================
+==========================================  ============  =====================
 
 Throughput is measured as data bytes delivered per cycle over a window after
 the link is up, divided by the post-64b/67b capacity of the active lanes. The

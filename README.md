@@ -125,14 +125,17 @@ payload delivered at egress, the lower of the two directions.
 | one channel of 64-byte packets alone, packets per cycle | 0.998 | 0.85 | `make test` (top_single_channel_64) |
 | goodput at 1e-6 errors per bit per lane, 50,000-cycle windows | 89.8% of error-free | 80% | `make test` (top_error_soak) |
 | goodput at 1e-6 errors per bit per lane, 506,056 cycles, error bursts and retimer skips | 89.2% of error-free | 80% | `make soak` (top_soak) |
-| traffic resumed after one lane sticks | 3.9 metaframes | 8 | `make test` (top_lane_stuck) |
+| traffic resumed after one lane sticks, metaframe 2048 blocks | 2.27 metaframes (4,858 cycles) | 8 metaframes | `make test` (top_lane_stuck_mf2048) |
+| traffic resumed after one lane sticks, metaframe 256 blocks | 3.89 metaframes (1,042 cycles) | 8 metaframes | `make test` (top_lane_stuck) |
 | tunnel, one receive direction failed (metaframe 256): far side's LINK_FAIL after the failing side's, then cycles to the last transaction ended at the failing and the far side, seeds 1 and 2 | 294 and 294; 117 and 417, 182 and 432 | 638 (two metaframes and 100 cycles); the bound of doc/interface.rst, 174 and 797, 182 and 777 | `make test` (top_one_way_fail) |
 | tunnel writes, 16-beat 512-bit INCR, packet channels idle, W beats per cycle | 0.980 | 0.90 | `make test` (top_axi_rate_write) |
 | tunnel reads, 16-beat 512-bit INCR, packet channels idle, R beats per cycle | 1.000 | 0.90 | `make test` (top_axi_rate_read) |
 | tunnel beside full packet load on every channel, W and R beats per cycle (reported) | 0.024 each | none | `make test` (top_axi_rate_loaded) |
 | doorbell wait under BurstMax load on all 64 packet channels, words after the message slot takes it | 32 | one BurstMax (32 words) plus the burst's control word | `make test` (top_msg_latency) |
-| rows gained by a slice after its XOFF commit, 32 blocks of skew both ways | 165 rows in 178 cycles | headroom 228 rows | `make test` (top_fc_loop) |
-| acknowledge round trip, longest error-free case (retimers four blocks late, 32 blocks of skew both ways), beats numbered | 167 | RETRY.UNACK_LIMIT 184, no cycle held by a full window | `make test` (top_ack_window_retimer) |
+| rows gained by a slice after its XOFF commit, 32 blocks of skew both ways, metaframe 2048 blocks | 171 rows in 182 cycles | headroom 228 rows | `make test` (top_fc_loop_mf2048) |
+| the same, metaframe 256 blocks | 168 rows in 181 cycles | headroom 228 rows | `make test` (top_fc_loop) |
+| acknowledge round trip, longest error-free case (retimers four blocks late, 32 blocks of skew both ways), beats numbered, metaframe 2048 blocks | 167 | RETRY.UNACK_LIMIT 184, no cycle held by a full window | `make test` (top_ack_window_retimer_mf2048) |
+| the same, metaframe 256 blocks | 167 | RETRY.UNACK_LIMIT 184, no cycle held by a full window | `make test` (top_ack_window_retimer) |
 | C2C, uniform 64 to 1518-byte packets | 96.1% | 92% | `make test` (top_c2c_rate_uniform) |
 | C2C, 64-byte packets | 88.9% | 85% | `make test` (top_c2c_rate_64) |
 | C2C, out-of-band part of the flow-control loop, worst of 80 changes | 292 cycles | none | `make test` (oob_fc bench, oob_loop_b) |
@@ -429,6 +432,7 @@ a weakness, with its reason.
   ports) is built of flip-flops, 26,797 cells per slice.
 - The reset RETRY.UNACK_LIMIT of 184 leaves 17 beats over the longest
   acknowledge round trip measured (167 beats with retimers four blocks late,
+  at metaframes of 2048 and 256 blocks, `top_ack_window_retimer_mf2048` and
   `top_ack_window_retimer`). The larger window raised the D2D headroom to
   228 rows, so at SHARE_LIMIT 24 a slice now keeps flowing with two stalled
   channels rather than three (doc/flow_control.rst).
