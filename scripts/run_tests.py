@@ -330,7 +330,7 @@ def main():
                 print(f"KNOWN {tag}: {reason} [{comment}]", flush=True)
             else:
                 failed += 1
-                note = ", listed as a known issue with another failure" if listed else ""
+                note = " (a known-issue row)" if listed else ""
                 print(f"FAIL {tag}: {reason}{note}, see {log.relative_to(ROOT)}", flush=True)
 
     if known_failed or known_passed:
