@@ -232,6 +232,20 @@ top_error_soak           1e-6 random bit errors per lane for     no corruption, 
 top_lane_stuck           a lane sticks mid-traffic, at           traffic resumes in the 8-lane map
                          metaframes of 256 and 2048 blocks       within eight metaframes, no AXI
                                                                  loss
+top_unack_limit_change   RETRY.UNACK_LIMIT written to 8 at side  no bound checker fails, the beats
+                         a while at least 120 beats are          outstanding stay within the new
+                         unacknowledged, CTRL.LINK_EN cleared    limit from the first cycle they
+                         for 50 cycles, later raised back the    fall to it, each channel exact
+                         same way, 1518-byte packets both ways
+top_burst_max_change     BURST.MAX written from 32 to 24, 16,    no bound checker fails, packets
+                         32 and 16 words on both sides under     that start after each change
+                         2000 to 4000-byte packets on every      split by the new BurstMax, each
+                         channel                                 channel exact
+top_burst_short_change   BURST.SHORT raised from 8 to 17 to 32   no bound checker fails, burst
+                         words with BurstMin off and back, on    words spaced by the new
+                         both sides, under 1 to 300-byte         BurstShort from 2000 cycles after
+                         packets on every channel and doorbells  each change, each channel and
+                                                                 doorbell exact
 top_lane_stuck_replay    a lane sticks while the replay of an    the 8-lane map, DEGRADE 1, no loss
                          error burst runs
 top_field_errors         errors aimed at CRC24 fields and        invariants

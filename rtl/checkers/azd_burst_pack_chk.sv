@@ -21,6 +21,14 @@ module azd_burst_pack_chk #(
     input logic [15:0] beat_ctrl,
     input logic beat_empty,
     input logic [5:0] burst_short,
+    input logic place_a,
+    input logic place_b,
+    input logic place_sop_a,
+    input logic place_sop_b,
+    input logic [6:0] place_chan_a,
+    input logic [6:0] place_chan_b,
+    input logic [15:0] msg_cw,
+    input logic [15:0] head_burst,
     input logic mg_valid,
     input logic mg_ready,
     input logic [63:0] mg_data,
@@ -87,29 +95,86 @@ module azd_burst_pack_chk #(
   a_one_msg :
   assert property (msgs_in(beat_data, beat_ctrl) <= 1);
 
-  // burst control words stay BurstShort apart, also around a merged message
+  // burst control words stay BurstShort apart, each by the value the packer used for it, since
+  // a write to BURST reaches words already placed. A placed burst word keeps the value of its
+  // placement, a message the value when it is merged, and the word after a message or in whose
+  // place a message is merged is spaced like that message or word.
+  localparam int PLACED = 16;
+  logic [13:0] placed[PLACED];
+  logic [3:0] placed_rd;
+  logic [3:0] placed_wr;
+  logic [4:0] placed_cnt;
+  logic after_msg;
+  logic [5:0] msg_short;
   int gap_words;
-  function automatic int gap_after(logic [1023:0] data, logic [15:0] ctrl, int gap);
-    for (int i = 0; i < 16; i++) gap = (ctrl[i] && data[64*i+62]) ? 0 : gap + 1;
-    return gap;
-  endfunction
-  function automatic bit spaced(logic [1023:0] data, logic [15:0] ctrl, int gap, int min_gap);
+
+  logic spacing_ok;
+  logic order_ok;
+  logic [2:0] taken;
+  logic after_msg_next;
+  logic [5:0] msg_short_next;
+  int gap_next;
+  always_comb begin
+    int need;
+    logic [13:0] entry;
+    spacing_ok = 1'b1;
+    order_ok = 1'b1;
+    taken = 3'd0;
+    gap_next = gap_words;
+    after_msg_next = after_msg;
+    msg_short_next = msg_short;
     for (int i = 0; i < 16; i++) begin
-      if (ctrl[i] && data[64*i+62]) begin
-        if (gap < min_gap) return 1'b0;
-        gap = 0;
+      if (beat_ctrl[i] && beat_data[64*i+62]) begin
+        entry = placed[4'(placed_rd+4'(taken))];
+        if (msg_cw[i] && !head_burst[i]) need = int'(burst_short);
+        else if (after_msg_next) need = int'(msg_short_next);
+        else need = int'(entry[13:8]);
+        if (msg_cw[i]) begin
+          after_msg_next = 1'b1;
+          msg_short_next = burst_short;
+        end else begin
+          if (5'(taken) >= placed_cnt || entry[7:0] != {beat_data[64*i+61], beat_data[64*i+32+:7]})
+            order_ok = 1'b0;
+          after_msg_next = 1'b0;
+          taken = taken + 3'd1;
+        end
+        if (gap_next < need) spacing_ok = 1'b0;
+        gap_next = 0;
       end else begin
-        gap++;
+        gap_next++;
       end
     end
-    return 1'b1;
-  endfunction
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) gap_words <= 64;
-    else if (adv) gap_words <= gap_after(beat_data, beat_ctrl, gap_words);
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_rd  <= 4'd0;
+      placed_wr  <= 4'd0;
+      placed_cnt <= 5'd0;
+      after_msg  <= 1'b0;
+      msg_short  <= 6'd0;
+      gap_words  <= 64;
+    end else begin
+      if (place_a) placed[placed_wr] <= {burst_short, place_sop_a, place_chan_a};
+      if (place_b) placed[4'(placed_wr+4'(place_a))] <= {burst_short, place_sop_b, place_chan_b};
+      placed_wr  <= placed_wr + 4'(place_a) + 4'(place_b);
+      placed_rd  <= placed_rd + (adv ? 4'(taken) : 4'd0);
+      placed_cnt <= placed_cnt + 5'(place_a) + 5'(place_b) - (adv ? 5'(taken) : 5'd0);
+      if (adv) begin
+        after_msg <= after_msg_next;
+        msg_short <= msg_short_next;
+        gap_words <= gap_next;
+      end
+    end
+  end
+
   a_burst_spacing :
-  assert property (adv |-> spaced(beat_data, beat_ctrl, gap_words, int'(burst_short)));
+  assert property (adv |-> spacing_ok);
+  // every burst word that leaves, other than a message, is the next one placed
+  a_burst_placed :
+  assert property (adv |-> order_ok);
+  a_placed_bound :
+  assert property (placed_cnt <= 5'(PLACED));
 
   // doorbell handshake
   a_msg_hold :
@@ -139,6 +204,14 @@ bind azd_burst_pack azd_burst_pack_chk #(
     .beat_ctrl(pk_beat_ctrl),
     .beat_empty(pk_beat_empty),
     .burst_short(pk_burst_short_q),
+    .place_a(a_start),
+    .place_b(b_start),
+    .place_sop_a(a_sop),
+    .place_sop_b(b_sop),
+    .place_chan_a(a_chan),
+    .place_chan_b(b_chan),
+    .msg_cw(mm_insert ? mm_at : 16'h0000),
+    .head_burst(mm_burst),
     .mg_valid(mg_tx_valid),
     .mg_ready(pk_mg_ready),
     .mg_data(mg_tx_data),

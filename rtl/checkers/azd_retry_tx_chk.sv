@@ -31,11 +31,20 @@ module azd_retry_tx_chk (
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rt_pk_hold == (rt_plan != PLAN_NEW));
 
-  // window and replay exclusion
+  // window and replay exclusion. A slot is planned a cycle ahead with the limit of that cycle,
+  // and clearing LINK_EN can change the limit in between. The count of beats outstanding only
+  // falls after the newest beat, so the limit that beat was planned with bounds it.
+  logic [7:0] limit_planned;
+  logic [7:0] limit_newest;
+  always_ff @(posedge clk) limit_planned <= rt_limit;
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) limit_newest <= 8'd0;
+    else if (rt_send_new) limit_newest <= limit_planned;
+
   a_window :
-  assert property (@(posedge clk) disable iff (!rst_n) rt_send_new |-> 8'(rt_ns - rt_ack) < rt_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) rt_send_new |-> 8'(rt_ns - rt_ack) < limit_planned);
   a_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) 8'(rt_ns - rt_ack) <= rt_limit);
+  assert property (@(posedge clk) disable iff (!rst_n) 8'(rt_ns - rt_ack) <= limit_newest);
   a_new_alone :
   assert property (@(posedge clk) disable iff (!rst_n) rt_send_new |-> !rt_start_pend && !rt_replay);
   a_replay_range :

@@ -46,16 +46,8 @@ module azd_tx_sched_chk #(
   a_xoff_gate :
   assert property (take_valid |-> xon[take_slot]);
 
-  // burst sizes: at most BurstMax, whole words unless the packet ends
-  a_burst_max :
-  assert property (take_valid |-> take_bytes != 0 && take_bytes <= bmax_b);
-  a_burst_words :
-  assert property (take_valid && !take_last |-> take_bytes[2:0] == 3'd0);
-  a_take_within_record :
-  assert property (take_valid |-> take_bytes <= rec_bytes[take_slot*12+:12]);
-
-  // the burst follows the BurstMax/BurstMin rule on the record the queue shows now, with
-  // the configuration the sizing stage sampled
+  // the configuration the sizing stage sampled, a cycle before the take; a burst keeps it when
+  // BURST is written while the burst is taken
   logic [11:0] bmax_q, bmm_q, bpm_q;
   logic min_en_q;
   always_ff @(posedge clk) begin
@@ -64,6 +56,17 @@ module azd_tx_sched_chk #(
     bpm_q <= bpm_b;
     min_en_q <= min_en;
   end
+
+  // burst sizes: at most BurstMax, whole words unless the packet ends
+  a_burst_max :
+  assert property (take_valid |-> take_bytes != 0 && take_bytes <= bmax_q);
+  a_burst_words :
+  assert property (take_valid && !take_last |-> take_bytes[2:0] == 3'd0);
+  a_take_within_record :
+  assert property (take_valid |-> take_bytes <= rec_bytes[take_slot*12+:12]);
+
+  // the burst follows the BurstMax/BurstMin rule on the record the queue shows now, with
+  // the sampled configuration
 
   logic [11:0] rule_rec_bytes, rule_size;
   logic rule_rec_end, rule_big, rule_mid;
