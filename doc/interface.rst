@@ -347,7 +347,7 @@ later of two events, the link being up again on both sides and the far
 memory accepting the last address and W beat with strobes that the
 completer presented of the old generation, plus one retry timeout per
 exchange beat lost to an error. The request round trip is 158 beats at 32
-blocks of skew (``make test``, top_fc_loop). A memory that never holds a
+blocks of skew (``make test``, top_fc_loop_mf2048). A memory that never holds a
 ready signal low adds no cycle. While the exchange waits, the link direction
 toward the completer carries no packet, doorbell or request, which wait in
 the far transmitter and are delivered once and in order afterwards. The wait

@@ -917,7 +917,7 @@ initial begin
           "top_ack_window"
       ) || axi_test_selected() || fault_selected() || counters_selected() ||
           review_selected() || fence_test_selected() || recovery_selected() ||
-          cpl_test_selected()))
+          cpl_test_selected() || settings_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
