@@ -52,6 +52,9 @@ localparam integer AZD_CNT_TX_PKTS = 20;
 localparam integer AZD_CNT_ERR_PKTS = 21;
 localparam integer AZD_COUNTERS = 22;
 
+// increment width of every counter, so that FRAMING can add one block per lane in a cycle
+localparam integer AZD_CNT_INC_W = 5;
+
 // channel quantum table, one word per channel, 0x400 + 4 * channel
 localparam [11:0] AZD_REG_QUANTUM_BASE = 12'h400;
 

@@ -41,8 +41,7 @@ module azd_regs (
     lrx_mf_lock,
     rs_pool_used,
     fc_xon,
-    cnt_ev,
-    cnt_pkt,
+    cnt_inc,
     int_ev
 );
 
@@ -86,9 +85,7 @@ module azd_regs (
   localparam integer XON2_W = AZD_CHANNELS - 2 * DW;
   // counters 0 to 18 are error events and raise the counter interrupt
   localparam integer ERR_COUNTERS = AZD_CNT_RX_PKTS;
-  // counters 19 to 21 count packets, up to three in one cycle
-  localparam integer PKT_COUNTERS = AZD_COUNTERS - AZD_CNT_RX_PKTS;
-  localparam integer PKT_EV_W = 2;
+  localparam integer INC_W = AZD_CNT_INC_W;
 
   // reset values per build
   localparam [7:0] UNACK_RESET = AZD_UNACK_LIMIT_DEFAULT[7:0];
@@ -153,8 +150,7 @@ module azd_regs (
   input wire [AZD_LANES_MAX-1:0] lrx_mf_lock;
   input wire [AZD_SLICES*POOL_W-1:0] rs_pool_used;
   input wire [AZD_CHANNELS-1:0] fc_xon;
-  input wire [ERR_COUNTERS-1:0] cnt_ev;
-  input wire [PKT_COUNTERS*PKT_EV_W-1:0] cnt_pkt;
+  input wire [AZD_COUNTERS*INC_W-1:0] cnt_inc;
   input wire [AZD_INT_SOURCES-1:0] int_ev;
 
   reg [Q_W-1:0] reg_q[0:AZD_CHANNELS-1];
@@ -343,17 +339,16 @@ module azd_regs (
     end
   end
 
-  reg [PKT_EV_W-1:0] reg_cnt_inc;
+  reg [INC_W-1:0] reg_cnt_inc;
   reg [DW:0] reg_cnt_sum;
   reg [DW-1:0] reg_cnt_nx[0:AZD_COUNTERS-1];
+  wire reg_cnt_err_any = |cnt_inc[ERR_COUNTERS*INC_W-1:0];
 
   always @* begin
     for (i = 0; i < AZD_COUNTERS; i = i + 1) begin
-      if (i >= ERR_COUNTERS)
-        reg_cnt_inc = cnt_pkt[((i>=ERR_COUNTERS)?i-ERR_COUNTERS : 0)*PKT_EV_W+:PKT_EV_W];
-      else reg_cnt_inc = {{(PKT_EV_W - 1) {1'b0}}, cnt_ev[(i<ERR_COUNTERS)?i : 0]};
-      reg_cnt_sum = {1'b0, reg_cnt[i]} + {{(DW + 1 - PKT_EV_W) {1'b0}}, reg_cnt_inc};
-      if (reg_cnt_clr[i]) reg_cnt_nx[i] = {{(DW - PKT_EV_W) {1'b0}}, reg_cnt_inc};
+      reg_cnt_inc = cnt_inc[i*INC_W+:INC_W];
+      reg_cnt_sum = {1'b0, reg_cnt[i]} + {{(DW + 1 - INC_W) {1'b0}}, reg_cnt_inc};
+      if (reg_cnt_clr[i]) reg_cnt_nx[i] = {{(DW - INC_W) {1'b0}}, reg_cnt_inc};
       else if (reg_cnt_sum[DW]) reg_cnt_nx[i] = CNT_MAX;
       else reg_cnt_nx[i] = reg_cnt_sum[DW-1:0];
     end
@@ -377,7 +372,7 @@ module azd_regs (
       reg_int_status <= (reg_int_status &
           ~((reg_wr && (paddr == AZD_REG_INT_STATUS)) ? pwdata[AZD_INT_SOURCES-1:0] :
             {AZD_INT_SOURCES{1'b0}})) | int_ev |
-          ({{(AZD_INT_SOURCES - 1) {1'b0}}, |cnt_ev[ERR_COUNTERS-1:0]} << AZD_INT_COUNTER);
+          ({{(AZD_INT_SOURCES - 1) {1'b0}}, reg_cnt_err_any} << AZD_INT_COUNTER);
       if (reg_wr && (paddr == AZD_REG_INT_ENABLE)) reg_int_enable <= pwdata[AZD_INT_SOURCES-1:0];
       irq <= |(reg_int_status & reg_int_enable);
     end

@@ -528,8 +528,8 @@ module azd_core (
   wire fc_ev_cal_timeout;
 
   // counters and interrupts
-  wire [AZD_CNT_RX_PKTS-1:0] cnt_ev;
-  wire [(AZD_COUNTERS-AZD_CNT_RX_PKTS)*2-1:0] cnt_pkt;
+  localparam integer INC_W = AZD_CNT_INC_W;
+  wire [AZD_COUNTERS*INC_W-1:0] cnt_inc;
   wire [AZD_INT_SOURCES-1:0] int_ev;
 
   // registers
@@ -578,8 +578,7 @@ module azd_core (
       .lrx_mf_lock(lane_pad(lrx_mf_lock)),
       .rs_pool_used(rs_pool_used),
       .fc_xon(fc_xon),
-      .cnt_ev(cnt_ev),
-      .cnt_pkt(cnt_pkt),
+      .cnt_inc(cnt_inc),
       .int_ev(int_ev)
   );
 
@@ -591,32 +590,49 @@ module azd_core (
     end
   endfunction
 
-  // counter events, per-lane events merged
-  assign cnt_ev[AZD_CNT_CRC24] = pc_ev_crc24;
-  assign cnt_ev[AZD_CNT_FRAMING] = pc_ev_framing;
-  assign cnt_ev[AZD_CNT_UNKNOWN] = pc_ev_unknown;
-  assign cnt_ev[AZD_CNT_SEQ_GAP] = rr_ev_seq_gap;
-  assign cnt_ev[AZD_CNT_REPLAY] = rt_ev_replay;
-  assign cnt_ev[AZD_CNT_ACK_TIMEOUT] = rt_ev_ack_timeout;
-  assign cnt_ev[AZD_CNT_RETRAIN] = lm_ev_retrain;
-  assign cnt_ev[AZD_CNT_POOL_GUARD] = cm_guard;
-  assign cnt_ev[AZD_CNT_BLOCK_LOCK_LOSS] = |lrx_ev_blk_loss;
-  assign cnt_ev[AZD_CNT_MF_LOCK_LOSS] = |lrx_ev_mf_loss;
-  assign cnt_ev[AZD_CNT_SCRAM_BAD] = |lrx_ev_scr_bad;
-  assign cnt_ev[AZD_CNT_CRC32] = |lrx_ev_crc32;
-  assign cnt_ev[AZD_CNT_ALIGN_LOSS] = lm_ev_align_loss;
-  assign cnt_ev[AZD_CNT_PHY_LOCK_LOSS] = |lrx_ev_phy_loss;
-  assign cnt_ev[AZD_CNT_CAL_TIMEOUT] = fc_ev_cal_timeout;
-  assign cnt_ev[AZD_CNT_PEER_RESET] = lm_peer_reset;
-  assign cnt_ev[AZD_CNT_DEGRADE] = lm_ev_degrade;
-  assign cnt_ev[AZD_CNT_OOB_CRC4] = (D2D == 0) && ofr_cal_fail;
-  assign cnt_ev[AZD_CNT_SKIP_DROP] = |lrx_ev_skip;
+  function automatic [INC_W-1:0] one_event;
+    input event_bit;
+    begin
+      one_event = {{INC_W - 1{1'b0}}, event_bit};
+    end
+  endfunction
+
+  function automatic [INC_W-1:0] two_events;
+    input first_bit;
+    input second_bit;
+    begin
+      two_events = one_event(first_bit) + one_event(second_bit);
+    end
+  endfunction
+
+  // counter increments, per-lane events merged
+  assign cnt_inc[AZD_CNT_CRC24*INC_W+:INC_W] = one_event(pc_ev_crc24);
+  assign cnt_inc[AZD_CNT_FRAMING*INC_W+:INC_W] = one_event(pc_ev_framing);
+  assign cnt_inc[AZD_CNT_UNKNOWN*INC_W+:INC_W] = one_event(pc_ev_unknown);
+  assign cnt_inc[AZD_CNT_SEQ_GAP*INC_W+:INC_W] = one_event(rr_ev_seq_gap);
+  assign cnt_inc[AZD_CNT_REPLAY*INC_W+:INC_W] = one_event(rt_ev_replay);
+  assign cnt_inc[AZD_CNT_ACK_TIMEOUT*INC_W+:INC_W] = one_event(rt_ev_ack_timeout);
+  assign cnt_inc[AZD_CNT_RETRAIN*INC_W+:INC_W] = one_event(lm_ev_retrain);
+  assign cnt_inc[AZD_CNT_POOL_GUARD*INC_W+:INC_W] = one_event(cm_guard);
+  assign cnt_inc[AZD_CNT_BLOCK_LOCK_LOSS*INC_W+:INC_W] = one_event(|lrx_ev_blk_loss);
+  assign cnt_inc[AZD_CNT_MF_LOCK_LOSS*INC_W+:INC_W] = one_event(|lrx_ev_mf_loss);
+  assign cnt_inc[AZD_CNT_SCRAM_BAD*INC_W+:INC_W] = one_event(|lrx_ev_scr_bad);
+  assign cnt_inc[AZD_CNT_CRC32*INC_W+:INC_W] = one_event(|lrx_ev_crc32);
+  assign cnt_inc[AZD_CNT_ALIGN_LOSS*INC_W+:INC_W] = one_event(lm_ev_align_loss);
+  assign cnt_inc[AZD_CNT_PHY_LOCK_LOSS*INC_W+:INC_W] = one_event(|lrx_ev_phy_loss);
+  assign cnt_inc[AZD_CNT_CAL_TIMEOUT*INC_W+:INC_W] = one_event(fc_ev_cal_timeout);
+  assign cnt_inc[AZD_CNT_PEER_RESET*INC_W+:INC_W] = one_event(lm_peer_reset);
+  assign cnt_inc[AZD_CNT_DEGRADE*INC_W+:INC_W] = one_event(lm_ev_degrade);
+  assign cnt_inc[AZD_CNT_OOB_CRC4*INC_W+:INC_W] = one_event((D2D == 0) && ofr_cal_fail);
+  assign cnt_inc[AZD_CNT_SKIP_DROP*INC_W+:INC_W] = one_event(|lrx_ev_skip);
 
   // packets, one count per port and direction
-  assign cnt_pkt[(AZD_CNT_RX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_rx_pkt[0]} + {1'b0, rs_ev_rx_pkt[1]};
-  assign cnt_pkt[(AZD_CNT_TX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, s0_axis_tvalid & s0_axis_tready & s0_axis_tlast} +
-      {1'b0, s1_axis_tvalid & s1_axis_tready & s1_axis_tlast};
-  assign cnt_pkt[(AZD_CNT_ERR_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_err_pkt[0]} + {1'b0, rs_ev_err_pkt[1]};
+  assign cnt_inc[AZD_CNT_RX_PKTS*INC_W+:INC_W] = two_events(rs_ev_rx_pkt[0], rs_ev_rx_pkt[1]);
+  assign cnt_inc[AZD_CNT_TX_PKTS*INC_W+:INC_W] = two_events(
+      s0_axis_tvalid & s0_axis_tready & s0_axis_tlast,
+      s1_axis_tvalid & s1_axis_tready & s1_axis_tlast
+  );
+  assign cnt_inc[AZD_CNT_ERR_PKTS*INC_W+:INC_W] = two_events(rs_ev_err_pkt[0], rs_ev_err_pkt[1]);
 
   assign int_ev[AZD_INT_LINK_DOWN] = lm_ev_link_down;
   assign int_ev[AZD_INT_LINK_UP] = lm_ev_link_up;
@@ -624,7 +640,7 @@ module azd_core (
   assign int_ev[AZD_INT_RETRAIN] = lm_ev_retrain;
   assign int_ev[AZD_INT_PEER_RESET] = lm_peer_reset;
   assign int_ev[AZD_INT_LINK_FAIL] = lm_ev_link_fail;
-  assign int_ev[AZD_INT_COUNTER] = |cnt_ev[AZD_CNT_SKIP_DROP:AZD_CNT_CRC24];
+  assign int_ev[AZD_INT_COUNTER] = |cnt_inc[AZD_CNT_RX_PKTS*INC_W-1:0];
 
   // link manager
   azd_link_mgr #(

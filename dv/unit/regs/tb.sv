@@ -18,6 +18,15 @@ module tb;
   logic pready[2], pslverr[2], irq[2];
   logic [NCNT-1:0] cnt_ev;
   logic [5:0] cnt_pkt;
+  // FRAMING adds one block per lane, up to 16 in a cycle, on top of its event bit
+  logic [4:0] cnt_framing;
+  logic [NCNT*5-1:0] cnt_inc;
+
+  always_comb begin
+    for (int c = 0; c < NCNT; c++)
+    cnt_inc[5*c+:5] = c < 19 ? 5'(cnt_ev[c]) : 5'(cnt_pkt[2*(c-19)+:2]);
+    cnt_inc[5+:5] = 5'(cnt_ev[1]) + cnt_framing;
+  end
   logic [NINT-1:0] int_ev;
   logic [15:0] health, rx_lanes, blk_lock, mf_lock;
   logic [19:0] pool_used;
@@ -80,8 +89,7 @@ module tb;
         .lrx_mf_lock(mf_lock),
         .rs_pool_used(pool_used),
         .fc_xon(xon),
-        .cnt_ev(cnt_ev[18:0]),
-        .cnt_pkt(cnt_pkt),
+        .cnt_inc(cnt_inc),
         .int_ev(int_ev)
     );
   end
@@ -322,12 +330,15 @@ module tb;
       @(negedge clk);
       cnt_ev  = $urandom;
       cnt_pkt = $urandom;
+      cnt_framing = 5'($urandom_range(16));
       for (int c = 0; c < 19; c++) n[c] += cnt_ev[c];
       for (int c = 19; c < NCNT; c++) n[c] += cnt_pkt[2*(c-19)+:2];
+      n[1] += cnt_framing;
     end
     @(negedge clk);
     cnt_ev  = 0;
     cnt_pkt = 0;
+    cnt_framing = 0;
     for (int c = 0; c < NCNT; c++) begin
       rd_exp(0, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
       rd_exp(1, 12'h100 + 4 * c, n[c], $sformatf("counter %0d", c));
@@ -417,6 +428,12 @@ module tb;
       if (!irq[0]) fail("irq for a counted error");
       wr(0, 12'h060, 32'h40);
     end
+    @(negedge clk);
+    cnt_framing = 5'd7;
+    @(negedge clk);
+    cnt_framing = 0;
+    rd_exp(0, 12'h060, 32'h40, "counter interrupt from framing blocks");
+    wr(0, 12'h060, 32'h40);
   endtask
 
   // a clearing write of counter c with k events of that counter in its access cycle
@@ -430,22 +447,26 @@ module tb;
     pwdata = $urandom;
     @(negedge clk);
     penable = 1;
-    if (c < 19) cnt_ev = 19'(k) << c;
+    if (c == 1) cnt_framing = 5'(k);
+    else if (c < 19) cnt_ev = 19'(k) << c;
     else cnt_pkt = 6'(k) << 2 * (c - 19);
     @(negedge clk);
     psel = 0;
     penable = 0;
     cnt_ev = 0;
     cnt_pkt = 0;
+    cnt_framing = 0;
   endtask
 
   task automatic count_events(int c, int k);
     @(negedge clk);
-    if (c < 19) cnt_ev = 19'(k > 0) << c;
+    if (c == 1) cnt_framing = 5'(k);
+    else if (c < 19) cnt_ev = 19'(k > 0) << c;
     else cnt_pkt = 6'(k) << 2 * (c - 19);
     @(negedge clk);
     cnt_ev  = 0;
     cnt_pkt = 0;
+    cnt_framing = 0;
   endtask
 
   // every counter of each build stops at all ones, and a clearing write keeps the events of its
@@ -463,11 +484,27 @@ module tb;
       count_events(c, c < 19 ? 1 : 3);
       count_events(c, c < 19 ? 1 : 2);
       rd_exp(b, 12'h100 + 12'(4 * c), 32'hFFFF_FFFF, $sformatf("counter %0d saturated", c));
-      k = c < 19 ? 1 : 1 + c % 3;
+      k = c == 1 ? 16 : c < 19 ? 1 : 1 + c % 3;
       clear_with_events(b, c, k);
       rd_exp(b, 12'h100 + 12'(4 * c), k, $sformatf("counter %0d cleared at all ones with %0d events in the write's cycle", c, k));
       clear_with_events(b, c, 0);
       rd_exp(b, 12'h100 + 12'(4 * c), 0, $sformatf("counter %0d cleared without events", c));
+      // sixteen framing errors in one cycle cross the limit and stop at all ones
+      if (c == 1) begin
+        if (b == 0) g_dut[0].dut.reg_cnt[c] = 32'hFFFF_FFF0;
+        else g_dut[1].dut.reg_cnt[c] = 32'hFFFF_FFF0;
+        count_events(c, 15);
+        rd_exp(b, 12'h104, 32'hFFFF_FFFF, "framing counter reaching all ones with 15 blocks");
+        clear_with_events(b, c, 0);
+        count_events(c, 16);
+        count_events(c, 5);
+        rd_exp(b, 12'h104, 21, "framing counter, 16 and 5 blocks");
+        if (b == 0) g_dut[0].dut.reg_cnt[c] = 32'hFFFF_FFF0;
+        else g_dut[1].dut.reg_cnt[c] = 32'hFFFF_FFF0;
+        count_events(c, 16);
+        rd_exp(b, 12'h104, 32'hFFFF_FFFF, "framing counter saturated by 16 blocks");
+        clear_with_events(b, c, 0);
+      end
       if (c >= 19) begin
         for (int n = 1; n <= 3; n++) begin
           k = 1 + $urandom_range(2);
@@ -594,6 +631,7 @@ module tb;
     pwdata = 0;
     cnt_ev = 0;
     cnt_pkt = 0;
+    cnt_framing = 0;
     int_ev = 0;
     health = 0;
     rx_lanes = 0;
