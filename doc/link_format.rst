@@ -204,6 +204,11 @@ A header is valid when bits 65:64 are 01 or 10.
   again from its present gearbox position. A relock is not counted as a lock
   loss.
 * Scrambler-state, skip and diagnostic words are not passed on from the lane.
+* Every block with framing bits 00 or 11 that arrives while the lane holds
+  block lock counts FRAMING, whatever its position in the metaframe and
+  whether or not the lane belongs to the receive map. A block removed as a
+  skip is not counted, so a skip block whose one bit in error is a framing
+  bit counts nothing.
 
 The deskew unit aligns the lanes of the receive map on a common sync word.
 Its FIFOs are 64 words deep and absorb skew of up to 32 blocks between the

@@ -19,7 +19,8 @@ module azd_lane_rx_chk #(
     input logic ev_blk_loss,
     input logic ev_mf_loss,
     input logic ev_scr_bad,
-    input logic ev_crc32
+    input logic ev_crc32,
+    input logic ev_framing
 );
 
   localparam int GoodLast = 63;
@@ -89,6 +90,11 @@ module azd_lane_rx_chk #(
   a_scr_bad_event :
   assert property (ev_scr_bad |=> scr_bad || !mf_lock);
 
+  // a framing error counts only for a block taken under block lock
+  a_framing_locked :
+  assert property (ev_framing |-> $past(blk_locked, 2))
+  else $error("lane %0d: framing error counted without block lock", LANE);
+
 endmodule
 
 bind azd_lane_rx azd_lane_rx_chk #(
@@ -112,5 +118,6 @@ bind azd_lane_rx azd_lane_rx_chk #(
     .ev_blk_loss(lrx_ev_blk_loss),
     .ev_mf_loss(lrx_ev_mf_loss),
     .ev_scr_bad(lrx_ev_scr_bad),
-    .ev_crc32(lrx_ev_crc32)
+    .ev_crc32(lrx_ev_crc32),
+    .ev_framing(lrx_ev_framing)
 );

@@ -11,7 +11,6 @@ module azd_rx_parse_chk (
     input logic pc_seq_valid,
     input logic pc_ack_valid,
     input logic pc_ev_crc24,
-    input logic pc_ev_framing,
     input logic pc_ev_unknown
 );
 
@@ -38,9 +37,6 @@ module azd_rx_parse_chk (
   a_events :
   assert property (@(posedge clk) disable iff (!rst_n)
       (pc_ev_crc24 || pc_ev_unknown) |-> pc_valid && (pc_bad & pc_ctrl) != 16'h0);
-  a_framing_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pc_ev_framing |-> pc_valid && (pc_bad & ~pc_ctrl) != 16'h0);
 
 endmodule
 
@@ -57,6 +53,5 @@ bind azd_rx_parse azd_rx_parse_chk u_rx_parse_chk (
     .pc_seq_valid(pc_seq_valid),
     .pc_ack_valid(pc_ack_valid),
     .pc_ev_crc24(pc_ev_crc24),
-    .pc_ev_framing(pc_ev_framing),
     .pc_ev_unknown(pc_ev_unknown)
 );

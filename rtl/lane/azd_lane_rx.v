@@ -20,7 +20,8 @@ module azd_lane_rx (
     lrx_ev_scr_bad,
     lrx_ev_crc32,
     lrx_ev_skip,
-    lrx_ev_phy_loss
+    lrx_ev_phy_loss,
+    lrx_ev_framing
 );
   // the lane index only labels the bound checker's messages
   /* verilator lint_off UNUSEDPARAM */
@@ -52,6 +53,7 @@ module azd_lane_rx (
   output reg lrx_ev_crc32;
   output reg lrx_ev_skip;
   output reg lrx_ev_phy_loss;
+  output reg lrx_ev_framing;
 
   localparam integer CRC_W = 32;
   localparam integer GROUP_W = 8;
@@ -330,6 +332,7 @@ module azd_lane_rx (
       lrx_ev_mf_loss <= 1'b0;
       lrx_ev_skip <= 1'b0;
       lrx_ev_phy_loss <= 1'b0;
+      lrx_ev_framing <= 1'b0;
       lrx_phy_lock_q <= 1'b0;
     end else begin
       lrx_valid <= lrx_fr_deliver;
@@ -349,6 +352,8 @@ module azd_lane_rx (
       lrx_ev_skip <= lrx_skip_drop;
       lrx_phy_lock_q <= lrx_phy_lock;
       lrx_ev_phy_loss <= lrx_phy_lock_q && !lrx_phy_lock;
+      // every block taken while block-locked, whatever its slot, except one removed as a skip
+      lrx_ev_framing <= lrx_valid_s2 && !(^lrx_frm_s2) && !lrx_skip_s2;
     end
   end
 

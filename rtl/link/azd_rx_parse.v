@@ -23,7 +23,6 @@ module azd_rx_parse (
     pc_fold,
     pc_fold_split,
     pc_ev_crc24,
-    pc_ev_framing,
     pc_ev_unknown
 );
 
@@ -62,7 +61,6 @@ module azd_rx_parse (
   output reg [AZD_SEQ_W-1:0] pc_fold;
   output reg pc_fold_split;
   output reg pc_ev_crc24;
-  output reg pc_ev_framing;
   output reg pc_ev_unknown;
 
   // decode of every word as received
@@ -174,19 +172,16 @@ module azd_rx_parse (
   reg [WORDS-1:0] pc_good_close_s1;
   reg [WORDS*AZD_SEQ_W-1:0] pc_fold_s1;
   reg pc_crc24_s1;
-  reg pc_framing_s1;
   reg pc_unknown_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pc_valid_s1   <= 1'b0;
       pc_crc24_s1   <= 1'b0;
-      pc_framing_s1 <= 1'b0;
       pc_unknown_s1 <= 1'b0;
     end else begin
       pc_valid_s1   <= pc_crc_valid;
       pc_crc24_s1   <= pc_crc_valid & (|pc_crc_fail);
-      pc_framing_s1 <= pc_crc_valid & (|pc_framing);
       pc_unknown_s1 <= pc_crc_valid & (|pc_word_unknown);
     end
   end
@@ -272,7 +267,6 @@ module azd_rx_parse (
       pc_fold_valid <= 1'b0;
       pc_fold_split <= 1'b0;
       pc_ev_crc24 <= 1'b0;
-      pc_ev_framing <= 1'b0;
       pc_ev_unknown <= 1'b0;
     end else begin
       pc_valid <= pc_valid_s1;
@@ -282,7 +276,6 @@ module azd_rx_parse (
       pc_fold_valid <= pc_valid_s1 & pc_close_any & (FOLD_W != 0);
       pc_fold_split <= pc_valid_s1 & pc_fold_differs;
       pc_ev_crc24 <= pc_crc24_s1;
-      pc_ev_framing <= pc_framing_s1;
       pc_ev_unknown <= pc_unknown_s1;
     end
   end

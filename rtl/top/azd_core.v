@@ -336,6 +336,7 @@ module azd_core (
   wire [LANES-1:0] lrx_ev_crc32;
   wire [LANES-1:0] lrx_ev_skip;
   wire [LANES-1:0] lrx_ev_phy_loss;
+  wire [LANES-1:0] lrx_ev_framing;
 
   // link manager
   wire lm_link_up;
@@ -459,7 +460,6 @@ module azd_core (
   wire [AZD_SEQ_W-1:0] pc_fold;
   wire pc_fold_split;
   wire pc_ev_crc24;
-  wire pc_ev_framing;
   wire pc_ev_unknown;
   wire rr_valid;
   wire [AZD_BEAT_W-1:0] rr_data;
@@ -605,9 +605,33 @@ module azd_core (
     end
   endfunction
 
-  // counter increments, per-lane events merged
+  // blocks with bad framing on every lane, summed as a tree
+  function automatic [INC_W-1:0] lane_sum;
+    input [AZD_LANES_MAX-1:0] bits;
+    reg [AZD_LANES_MAX*INC_W-1:0] part;
+    integer width;
+    integer k;
+    begin
+      for (k = 0; k < AZD_LANES_MAX; k = k + 1) part[k*INC_W+:INC_W] = one_event(bits[k]);
+      for (width = AZD_LANES_MAX >> 1; width > 0; width = width >> 1) begin
+        for (k = 0; k < width; k = k + 1)
+        part[k*INC_W+:INC_W] = part[2*k*INC_W+:INC_W] + part[(2*k+1)*INC_W+:INC_W];
+      end
+      lane_sum = part[INC_W-1:0];
+    end
+  endfunction
+
+  // the lane sum is registered so that it does not sit in front of the counter adder
+  reg [INC_W-1:0] cnt_framing_q;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) cnt_framing_q <= {INC_W{1'b0}};
+    else cnt_framing_q <= lane_sum(lane_pad(lrx_ev_framing));
+  end
+
+  // counter increments; other per-lane events count once per cycle
   assign cnt_inc[AZD_CNT_CRC24*INC_W+:INC_W] = one_event(pc_ev_crc24);
-  assign cnt_inc[AZD_CNT_FRAMING*INC_W+:INC_W] = one_event(pc_ev_framing);
+  assign cnt_inc[AZD_CNT_FRAMING*INC_W+:INC_W] = cnt_framing_q;
   assign cnt_inc[AZD_CNT_UNKNOWN*INC_W+:INC_W] = one_event(pc_ev_unknown);
   assign cnt_inc[AZD_CNT_SEQ_GAP*INC_W+:INC_W] = one_event(rr_ev_seq_gap);
   assign cnt_inc[AZD_CNT_REPLAY*INC_W+:INC_W] = one_event(rt_ev_replay);
@@ -730,7 +754,8 @@ module azd_core (
           .lrx_ev_scr_bad(lrx_ev_scr_bad[lane]),
           .lrx_ev_crc32(lrx_ev_crc32[lane]),
           .lrx_ev_skip(lrx_ev_skip[lane]),
-          .lrx_ev_phy_loss(lrx_ev_phy_loss[lane])
+          .lrx_ev_phy_loss(lrx_ev_phy_loss[lane]),
+          .lrx_ev_framing(lrx_ev_framing[lane])
       );
     end
   endgenerate
@@ -1094,7 +1119,6 @@ module azd_core (
       .pc_fold(pc_fold),
       .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
-      .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)
   );
 

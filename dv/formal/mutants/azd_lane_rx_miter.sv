@@ -28,7 +28,7 @@ module azd_lane_rx_miter (
   logic lrx_scr_bad[2];
   logic lrx_diag_valid[2];
   logic [AZD_DIAG_FIELDS_W-1:0] lrx_diag_fields[2];
-  logic [5:0] lrx_events[2];
+  logic [6:0] lrx_events[2];
 
   `define AZD_LRX_PORTS(s) \
       .clk(clk), .rst_n(rst_n), .reg_mf_len(reg_mf_len), .phy_rx_data(phy_rx_data), \
@@ -39,7 +39,7 @@ module azd_lane_rx_miter (
       .lrx_diag_fields(lrx_diag_fields[s]), .lrx_ev_blk_loss(lrx_events[s][0]), \
       .lrx_ev_mf_loss(lrx_events[s][1]), .lrx_ev_scr_bad(lrx_events[s][2]), \
       .lrx_ev_crc32(lrx_events[s][3]), .lrx_ev_skip(lrx_events[s][4]), \
-      .lrx_ev_phy_loss(lrx_events[s][5])
+      .lrx_ev_phy_loss(lrx_events[s][5]), .lrx_ev_framing(lrx_events[s][6])
 
   azd_lane_rx u_orig (`AZD_LRX_PORTS(0));
   azd_lane_rx_mut u_mut (`AZD_LRX_PORTS(1));

@@ -38,6 +38,7 @@ module tb;
   bit knob_skip_only = 0;
   bit knob_slip = 0;
   bit knob_relock = 0;
+  bit knob_framing = 0;
   int slip_bits = 0;
   int flood_hits[$];
   int expect_flood_loss_mf = -1;
@@ -66,7 +67,7 @@ module tb;
   logic lrx_scr_bad;
   logic lrx_diag_valid;
   logic [25:0] lrx_diag_fields;
-  logic ev_blk_loss, ev_mf_loss, ev_scr_bad, ev_crc32, ev_skip, ev_phy_loss;
+  logic ev_blk_loss, ev_mf_loss, ev_scr_bad, ev_crc32, ev_skip, ev_phy_loss, ev_framing;
 
   azd_lane_tx #(
       .LANE(Lane)
@@ -111,7 +112,8 @@ module tb;
       .lrx_ev_scr_bad(ev_scr_bad),
       .lrx_ev_crc32(ev_crc32),
       .lrx_ev_skip(ev_skip),
-      .lrx_ev_phy_loss(ev_phy_loss)
+      .lrx_ev_phy_loss(ev_phy_loss),
+      .lrx_ev_framing(ev_framing)
   );
 
   int errors = 0;
@@ -236,6 +238,8 @@ module tb;
   int skip_bit_hits[67];
   int hdr16_done = 0;
   int acq_count = 0;
+  int framing_sent = 0;
+  int framing_expected = 0;
 
   // scrambler-state corruption plan: metaframes to hit
   int scr_hits[$];
@@ -311,7 +315,9 @@ module tb;
     end
 
     // bursts of header errors on payload blocks once locked
-    if ((knob_hdr15 || knob_hdr16) && is_payload && u_rx.lrx_mf_lock) begin
+    // none close to the end of the run, so that every one sent is received
+    if ((knob_hdr15 || knob_hdr16) && is_payload && u_rx.lrx_mf_lock &&
+        $time < 2 * (run_cycles - 1000)) begin
       if (hdr_budget == 0 && hdr_gap == 0) begin
         hdr_budget = (knob_hdr16 && hdr16_done == 0 && ch_mf > 40) ? 16 : 15;
         if (hdr_budget == 16) hdr16_done = 1;
@@ -328,6 +334,35 @@ module tb;
           if (hdr_budget == 0) hdr_gap = 70;
         end else hdr_spacing--;
       end else if (hdr_gap > 0) hdr_gap--;
+    end
+
+    // framing bits 00 or 11 on a locked lane, on each kind of block in turn: sync,
+    // scrambler state, skip with only its framing damaged (removed as a skip, so not counted),
+    // skip with a payload bit damaged too (kept), payload, diagnostic, and sync with diagnostic
+    if (knob_framing && u_rx.lrx_mf_lock && ch_mf >= 40 && ch_mf < 82 && ch_mf % 2 == 0) begin
+      int kind;
+      bit hit;
+      kind = (ch_mf - 40) / 2 % 7;
+      case (kind)
+        0: hit = ch_pos == 0;
+        1: hit = ch_pos == 1;
+        2, 3: hit = ch_pos == 2;
+        4: hit = ch_pos == 3 + ch_mf % (len - 4);
+        5: hit = ch_pos == len - 1;
+        default: hit = ch_pos == 0 || ch_pos == len - 1;
+      endcase
+      if (hit) begin
+        b[65:64] = framing_sent % 2 ? 2'b11 : 2'b00;
+        framing_sent++;
+        if (kind != 2) framing_expected++;
+        if (kind == 3) begin
+          b[$urandom_range(0, 63)] ^= 1;
+          mf_damaged[ch_mf]   = 1;
+          mf_crc_fail[ch_mf]  = 1;
+          mf_skip_kept[ch_mf] = 1;
+        end
+        mf_excused[ch_mf] = 1;
+      end
     end
 
     // single bit errors in payload blocks
@@ -483,6 +518,7 @@ module tb;
   bit skip_count_on = 0;
   int skip_mf_checked = 0;
   int phy_events = 0;
+  int framing_events = 0;
   bit after_sync = 0;
   int diag_checked = 0;
   int mf_expected;
@@ -521,6 +557,7 @@ module tb;
       if (ev_skip) skip_events++;
       if (ev_skip && !(lrx_valid && lrx_sync)) skips_in_mf++;
       if (ev_phy_loss) phy_events++;
+      if (ev_framing) framing_events++;
       if (!lrx_mf_lock) resync = 1;
       if (resync) skip_count_on = 0;
       if (lrx_blk_lock && blk_lock_cycle == 0) blk_lock_cycle = cycle;
@@ -724,6 +761,7 @@ module tb;
       "skiponly": knob_skip_only = 1;
       "slip": knob_slip = 1;
       "relock": knob_relock = 1;
+      "framing": knob_framing = 1;
       "flood": begin
         // more than four skip words in a metaframe count as a miss
         knob_flood = 1;
@@ -787,8 +825,8 @@ module tb;
     $display(
         "blk lock at %0d, %0d sessions, %0d words checked, %0d diagnostic words, %0d crc32 events",
         blk_lock_cycle, sessions, delivered, diag_good, crc_events);
-    $display("events: blk loss %0d, mf loss %0d, scr bad %0d, skip %0d, phy %0d", blk_losses,
-             mf_losses, scr_bad_events, skip_events, phy_events);
+    $display("events: blk loss %0d, mf loss %0d, scr bad %0d, skip %0d, phy %0d, framing %0d",
+             blk_losses, mf_losses, scr_bad_events, skip_events, phy_events, framing_events);
     $display(
         "channel: %0d header errors, %0d bit errors, %0d skips added, %0d dropped, %0d one bit off, %0d kept",
         hdr_errors + acq_count, bit_errors, skips_added, skips_dropped, near_skips, kept_skips);
@@ -817,11 +855,21 @@ module tb;
       "acquire": begin
         expect_true(blk_lock_cycle > 60 * 100 * 64 / 67, "block lock with errors every 60 blocks");
         expect_true(blk_losses == 0 && mf_losses == 0, "lock lost");
+        expect_true(framing_events == 0, $sformatf(
+                    "%0d framing errors counted before block lock", framing_events));
       end
       "hyst15": begin
         expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1,
                     "lock lost with 15 errors in 64 blocks");
         expect_true(hdr_errors > 1000, "too few header errors");
+        expect_true(framing_events == hdr_errors, $sformatf(
+                    "%0d framing errors counted, %0d sent", framing_events, hdr_errors));
+      end
+      "framing": begin
+        expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
+        expect_true(framing_sent == 24, $sformatf("%0d framing errors sent", framing_sent));
+        expect_true(framing_events == framing_expected, $sformatf(
+                    "%0d framing errors counted, %0d expected", framing_events, framing_expected));
       end
       "hyst16": begin
         expect_true(blk_losses == 1, $sformatf("%0d block lock losses, expected 1", blk_losses));

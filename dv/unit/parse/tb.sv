@@ -70,7 +70,7 @@ module parse_env #(
   logic [7:0] pc_link_seq, pc_link_id, pc_seq, pc_ack;
   logic pc_fold_valid, pc_fold_split;
   logic [7:0] pc_fold;
-  logic pc_ev_crc24, pc_ev_framing, pc_ev_unknown;
+  logic pc_ev_crc24, pc_ev_unknown;
 
   logic rr_valid;
   logic [BEAT_W-1:0] rr_data;
@@ -136,7 +136,6 @@ module parse_env #(
       .pc_fold(pc_fold),
       .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
-      .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)
   );
 
@@ -496,7 +495,7 @@ module parse_env #(
     bit fold_valid, fold_split;
     logic [7:0] fold;
     logic [WORDS*8-1:0] word_fold;
-    bit ev_crc, ev_framing, ev_unknown;
+    bit ev_crc, ev_unknown;
     bit tx_link;
     int abs;
     int epoch;
@@ -568,7 +567,6 @@ module parse_env #(
     p.bad = '0;
     p.word_fold = '0;
     p.ev_crc = 0;
-    p.ev_framing = |bad;
     p.ev_unknown = 0;
     for (int i = 0; i < WORDS; i++) begin
       logic [63:0] w = data[64*i+:64];
@@ -1110,15 +1108,9 @@ module parse_env #(
                want.fold_split,
                want.fold
                ));
-        if ({pc_ev_crc24, pc_ev_framing, pc_ev_unknown} !== {want.ev_crc, want.ev_framing, want.ev_unknown})
+        if ({pc_ev_crc24, pc_ev_unknown} !== {want.ev_crc, want.ev_unknown})
           fail($sformatf(
-               "events %b%b%b, model %b%b%b",
-               pc_ev_crc24,
-               pc_ev_framing,
-               pc_ev_unknown,
-               want.ev_crc,
-               want.ev_framing,
-               want.ev_unknown
+               "events %b%b, model %b%b", pc_ev_crc24, pc_ev_unknown, want.ev_crc, want.ev_unknown
                ));
         fwd = want;
       end
