@@ -689,12 +689,16 @@ Counters
 ~~~~~~~~
 
 Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits and saturates at all
-ones. Counters 0 to 18 count the cycles in which their event occurs, and for
-a per-lane event a cycle counts once however many lanes report it. Counters
-19 to 21 count packets: each adds the number of ports that report the event
-in a cycle, up to three. A write of any value clears a counter. If events
-occur in the cycle of the clearing write, the counter reads their number
-afterwards (1 for counters 0 to 18), so no event is lost. Every counter
+ones. FRAMING counts blocks, so it adds every lane that reports a block with
+framing bits 00 or 11 in a cycle. UNKNOWN adds one for a beat that holds a
+control word of unknown form and one for a beat that holds a word out of
+place (:doc:`operation`), which are found at different stages, so a beat
+with both counts 2. The other counters 0 to 18 count the cycles in which
+their event occurs, and for a per-lane event a cycle counts once however
+many lanes report it. Counters 19 to 21 count packets: each adds the number
+of ports that report the event in a cycle, up to three. A write of any value
+clears a counter. If events occur in the cycle of the clearing write, the
+counter reads their number afterwards, so no event is lost. Every counter
 resets to 0.
 
 SEQ_GAP counts a numbered beat whose sequence number does not match while
@@ -711,8 +715,10 @@ once for each hunt that ends without a common sync word.
 n    Counter              Event
 ===  ===================  ======================================================
 0    CRC24                a control word failed CRC24
-1    FRAMING              a block had framing bits 00 or 11
-2    UNKNOWN              a control word of unknown form
+1    FRAMING              a block had framing bits 00 or 11 on a block-locked
+                          lane
+2    UNKNOWN              a control word of unknown form, or a word out of
+                          place in its beat
 3    SEQ_GAP              a beat's sequence number did not match (D2D)
 4    REPLAY               a replay started (D2D)
 5    ACK_TIMEOUT          the acknowledge timeout expired (D2D)

@@ -210,7 +210,6 @@ pc_fold_valid        1      D2D: the beat holds a good burst or idle word
 pc_fold              8      sequence fold of the first one
 pc_fold_split        1      the good burst and idle words differ in their fold
 pc_ev_crc24          1      the beat holds a CRC24 failure
-pc_ev_framing        1      the beat holds bad framing bits
 pc_ev_unknown        1      the beat holds an unknown control form
 ===================  =====  ==================================================
 
@@ -243,6 +242,8 @@ cm_commit_pos        4      its position
 cm_rollback          1      an error discarded everything after the commit
                             point
 cm_guard             1      the rollback was the commit guard, not an error
+cm_ev_place          1      a beat taken by the commit stage held a word out
+                            of place
 ===================  =====  ==================================================
 
 The acknowledge sent to the far side is ``cm_commit_seq``: every beat below
@@ -549,9 +550,12 @@ reg_cal_timeout        16     CAL_TIMEOUT, cycles without a good round
 reg_quantum            804    QUANTUM table, 12 bits per channel
 =====================  =====  ===============================================
 
-Counter events arrive on ``cnt_ev``, one bit per counter in the order of
-``azd_regmap.vh``, each a one-cycle pulse. Interrupt events arrive on
-``int_ev`` in the order of the interrupt sources.
+Counter increments arrive on ``cnt_inc``, ``AZD_CNT_INC_W`` bits per counter
+in the order of ``azd_regmap.vh``, and each counter adds its own every
+cycle. Most are a one-cycle event of one unit. FRAMING takes the number of
+lanes that report ``lrx_ev_framing``, summed and registered in the core, and
+UNKNOWN adds ``pc_ev_unknown`` and ``cm_ev_place``. Interrupt events arrive
+on ``int_ev`` in the order of the interrupt sources.
 
 Protocol units
 --------------

@@ -198,6 +198,7 @@ metaframe lock loss     lane rx     MF_LOCK_LOSS      lane unhealthy
 bad scrambler state     lane rx     SCRAM_BAD         lane unhealthy
 framing bits 00 or 11   lane rx     FRAMING           beat error
 unknown control form    parser      UNKNOWN           beat error
+word out of place       commit      UNKNOWN           beat error
 CRC24 failure           parser      CRC24             beat error
 sequence mismatch       retry rx    SEQ_GAP           replay (D2D)
 no acknowledge          retry tx    ACK_TIMEOUT       replay from the oldest
@@ -215,9 +216,17 @@ new peer epoch          link mgr    PEER_RESET        peer reset handling
 EOP with error          parser      ERR_PKTS          packet carries the flag
 ======================  ==========  ================  ==========================
 
-An unhealthy lane leads to a degrade or a retrain as described above. A beat
-error in D2D discards everything after the commit point and asks for a
-replay. The calendar bits of the failing word are ignored until the next
+An unhealthy lane leads to a degrade or a retrain as described above.
+FRAMING counts blocks on every block-locked lane of the build, outside the
+receive map too (:doc:`link_format`), and a framing error outside the
+payload stream is not a beat error. A word out of place is data between an
+idle word and the next burst word, or a third burst word in one beat.
+Neither is ever sent, so either one shows a control word changed into
+another one that still passes CRC24, and it is counted in UNKNOWN with the
+control words of a form the link does not use. The commit stage counts it
+once per beat that it takes, and in D2D it takes only the beats that the
+retry receiver forwards. A beat error in D2D discards everything after the
+commit point and asks for a replay. The calendar bits of the failing word are ignored until the next
 good word with the reset-calendar bit set.
 
 In C2C a beat error is handled as follows, so that every packet that differs
@@ -241,7 +250,13 @@ followed by a flagged packet on its channel:
 
 An error is any word that fails CRC24, has an unknown form or bad framing
 bits, data between an idle word and the next burst word, and a third burst
-word in one beat. The acknowledge rules cover a damaged burst word whose
+word in one beat. Data that opens a beat after an idle word at the end of an
+earlier beat is an error too. Its words are discarded up to the first good
+burst or idle word as after any error, and every open packet is closed with
+the error flag. Data with no burst open is discarded without a further error
+after a reset, after a link drop and after a beat with an error, until the
+next good burst or idle word, because the burst it belongs to is unknown
+then. The acknowledge rules cover a damaged burst word whose
 whole packet follows it, which would otherwise vanish without a flag. A beat
 that the commit guard refuses is handled as an error that names every
 channel. Skip words are removed and

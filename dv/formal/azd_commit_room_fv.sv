@@ -58,6 +58,7 @@ module azd_commit_room_fv (
   logic [AZD_POS_W-1:0] cm_commit_pos;
   logic cm_rollback;
   logic cm_guard;
+  logic cm_ev_place;
 
   azd_rx_commit #(
       .BUILD(AZD_BUILD_D2D)
@@ -93,7 +94,8 @@ module azd_commit_room_fv (
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
-      .cm_guard(cm_guard)
+      .cm_guard(cm_guard),
+      .cm_ev_place(cm_ev_place)
   );
 
   // room of each slice pool as seen in the previous cycle

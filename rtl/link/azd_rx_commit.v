@@ -30,7 +30,8 @@ module azd_rx_commit (
     cm_commit_seq,
     cm_commit_pos,
     cm_rollback,
-    cm_guard
+    cm_guard,
+    cm_ev_place
 );
 
   `include "azd_defs.vh"
@@ -112,6 +113,7 @@ module azd_rx_commit (
   output wire [AZD_POS_W-1:0] cm_commit_pos;
   output reg cm_rollback;
   output reg cm_guard;
+  output reg cm_ev_place;
 
   // positions and fields of the beat, independent of the burst state
   wire cs_valid;
@@ -121,6 +123,7 @@ module azd_rx_commit (
   wire [AZD_POS_W-1:0] cs_first;
   wire [AZD_BEAT_W-1:0] cs_data;
   wire cs_err;
+  wire cs_place;
   wire cs_data0;
   wire [SLOTS-1:0] cs_closed;
   wire [SLOTS*AZD_POS_W-1:0] cs_close_pos;
@@ -154,6 +157,7 @@ module azd_rx_commit (
       .cs_first(cs_first),
       .cs_data(cs_data),
       .cs_err(cs_err),
+      .cs_place(cs_place),
       .cs_data0(cs_data0),
       .cs_closed(cs_closed),
       .cs_close_pos(cs_close_pos),
@@ -292,9 +296,15 @@ module azd_rx_commit (
 
   // errors: replay in D2D, delivery of the covered words and an abort in C2C
   wire cm_orphan = cs_data0 && !cm_open0;
+  reg cm_lost;
+  // Data after an idle word of an earlier beat is an error as well. In C2C the burst state is
+  // unknown after a reset, a link drop and a beat with an error, whose words from the error on are
+  // dropped, so data with no burst open is dropped without an error until the next closing word.
+  reg cm_unknown;
+  wire cm_orphan_err = cm_orphan && ((BUILD != AZD_BUILD_C2C) || !cm_unknown);
   wire cm_overflow = cm_tail_new && !cs_closed[0] && (cm_pend_count >= PEND_MAX[PEND_W-1:0]);
   wire cm_pend_new = cm_tail_new && !cm_overflow && !cm_link_drop;
-  wire cm_fault = cm_accept && (cs_err || cm_overflow || (BUILD != AZD_BUILD_C2C && cm_orphan));
+  wire cm_fault = cm_accept && (cs_err || cm_overflow || cm_orphan_err);
   wire cm_error_roll = (BUILD != AZD_BUILD_C2C) && ((cs_abort && !cm_waiting) || cm_fault);
 
   // a peer reset ends the epoch: nothing held survives and the commit point has no burst open,
@@ -307,7 +317,7 @@ module azd_rx_commit (
 
   // c2c: channels whose next packet must carry the flag, because a packet of theirs may have
   // been lost; cm_lost marks an error not yet followed by a good burst or idle word
-  reg cm_lost;
+  wire cm_lost_now = cm_lost || cm_orphan_err;
   wire [AZD_PKT_CHANNELS-1:0] cm_ack0_hot = {{AZD_PKT_CHANNELS - 1{1'b0}}, 1'b1} << cs_ack0[AZD_CH_W-2:0];
   wire cm_ack0_named = cs_ack0[AZD_SEQ_W-1] && !cs_ack0[AZD_CH_W-1];
   // the burst open where the error cuts the beat loses its held and cut words, and with them a
@@ -329,8 +339,8 @@ module azd_rx_commit (
   wire [AZD_PKT_CHANNELS-1:0] cm_cut_hot = {{AZD_PKT_CHANNELS - 1{1'b0}}, 1'b1} << cm_cut_ch[AZD_CH_W-2:0];
   wire [AZD_PKT_CHANNELS-1:0] cm_taint_new = ({AZD_PKT_CHANNELS{cs_err}} & cs_drop_ch) |
       ({AZD_PKT_CHANNELS{cs_err && cm_cut_v && !cm_cut_ch[AZD_CH_W-1]}} & cm_cut_hot) |
-      ({AZD_PKT_CHANNELS{cm_lost && cs_closed[0] && cm_ack0_named}} & cm_ack0_hot);
-  wire cm_taint_all_new = (cs_err && cs_drop_all) || (cm_lost && cs_err && !cs_closed[0]) ||
+      ({AZD_PKT_CHANNELS{cm_lost_now && cs_closed[0] && cm_ack0_named}} & cm_ack0_hot);
+  wire cm_taint_all_new = (cs_err && cs_drop_all) || (cm_lost_now && cs_err && !cs_closed[0]) ||
       cm_overflow;
 
   reg [ENT_W-1:0] cm_new_entry;
@@ -381,15 +391,22 @@ module azd_rx_commit (
       cm_commit_seq <= {AZD_SEQ_W{1'b0}};
       cm_rollback <= 1'b0;
       cm_guard <= 1'b0;
+      cm_ev_place <= 1'b0;
       cm_link_q <= 1'b0;
       cm_lost <= 1'b0;
+      cm_unknown <= C2C != 0;
     end else begin
       cm_link_q <= lm_link_up;
       if (cm_link_drop) cm_lost <= 1'b0;
-      else if (cm_write && (C2C != 0)) cm_lost <= cs_err ? cs_last_err : cm_lost && !cs_closed[0];
+      else if (cm_write && (C2C != 0))
+        cm_lost <= cs_err ? cs_last_err : cm_lost_now && !cs_closed[0];
+      if (cm_link_drop) cm_unknown <= 1'b1;
+      else if (cm_write && (C2C != 0))
+        cm_unknown <= cs_err || cm_overflow || ((cm_unknown || cm_orphan_err) && !cs_closed[0]);
 
       cm_rollback <= cm_roll;
       cm_guard <= cm_guard_roll && !cm_error_roll && !lm_peer_reset;
+      cm_ev_place <= cm_accept && (cs_place || cm_orphan_err);
       if (cm_emit) begin
         cm_commit_seq <= cm_head_entry[ENT_SEQ+:AZD_SEQ_W] + 1'b1;
         cm_done_state <= cm_head_entry[ENT_STATE+:BST_W];

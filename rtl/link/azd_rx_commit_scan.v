@@ -18,6 +18,7 @@ module azd_rx_commit_scan (
     cs_first,
     cs_data,
     cs_err,
+    cs_place,
     cs_data0,
     cs_closed,
     cs_close_pos,
@@ -59,6 +60,7 @@ module azd_rx_commit_scan (
   output reg [AZD_POS_W-1:0] cs_first;
   output reg [AZD_BEAT_W-1:0] cs_data;
   output reg cs_err;
+  output reg cs_place;
   output reg cs_data0;
   output reg [SLOTS-1:0] cs_closed;
   output reg [SLOTS*AZD_POS_W-1:0] cs_close_pos;
@@ -157,6 +159,7 @@ module azd_rx_commit_scan (
   reg [WORDS-1:0] cs_close_s1;
   reg [WORDS-1:0] cs_word_s1;
   reg [WORDS-1:0] cs_err_s1;
+  reg cs_place_s1;
   reg [WORDS-1:0] cs_burst1_s1;
   reg [WORDS-1:0] cs_burst2_s1;
   reg [WORDS-1:0] cs_after1_s1;
@@ -183,6 +186,7 @@ module azd_rx_commit_scan (
     cs_close_s1 <= cs_burst | cs_idle;
     cs_word_s1 <= cs_word;
     cs_err_s1 <= cs_err_words;
+    cs_place_s1 <= |(cs_orphan | cs_extra_burst);
     cs_burst1_s1 <= cs_first_burst;
     cs_burst2_s1 <= cs_second_burst;
     cs_after1_s1 <= upto(cs_first_burst) << 1;
@@ -283,6 +287,7 @@ module azd_rx_commit_scan (
     cs_first <= cs_first_s1;
     cs_data <= cs_data_s1;
     cs_err <= |cs_err_s1;
+    cs_place <= cs_place_s1;
     cs_data0 <= |(cs_word_s1 & cs_before0 & cs_clean);
     cs_closed <= {|(cs_close2 & cs_clean), |(cs_close1 & cs_clean), |(cs_close0 & cs_clean)};
     cs_close_pos <= {encode(cs_close2), encode(cs_close1), encode(cs_close0)};

@@ -474,6 +474,7 @@ module azd_core (
   wire [AZD_POS_W-1:0] cm_commit_pos;
   wire cm_rollback;
   wire cm_guard;
+  wire cm_ev_place;
 
   // commit bus and reassembly
   wire cw_valid;
@@ -632,7 +633,7 @@ module azd_core (
   // counter increments; other per-lane events count once per cycle
   assign cnt_inc[AZD_CNT_CRC24*INC_W+:INC_W] = one_event(pc_ev_crc24);
   assign cnt_inc[AZD_CNT_FRAMING*INC_W+:INC_W] = cnt_framing_q;
-  assign cnt_inc[AZD_CNT_UNKNOWN*INC_W+:INC_W] = one_event(pc_ev_unknown);
+  assign cnt_inc[AZD_CNT_UNKNOWN*INC_W+:INC_W] = two_events(pc_ev_unknown, cm_ev_place);
   assign cnt_inc[AZD_CNT_SEQ_GAP*INC_W+:INC_W] = one_event(rr_ev_seq_gap);
   assign cnt_inc[AZD_CNT_REPLAY*INC_W+:INC_W] = one_event(rt_ev_replay);
   assign cnt_inc[AZD_CNT_ACK_TIMEOUT*INC_W+:INC_W] = one_event(rt_ev_ack_timeout);
@@ -1156,7 +1157,8 @@ module azd_core (
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
-      .cm_guard(cm_guard)
+      .cm_guard(cm_guard),
+      .cm_ev_place(cm_ev_place)
   );
 
   azd_rx_reasm #(

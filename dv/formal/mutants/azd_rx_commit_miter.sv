@@ -63,6 +63,7 @@ module azd_rx_commit_miter (
   logic [AZD_POS_W-1:0] cm_commit_pos[2];
   logic cm_rollback[2];
   logic cm_guard[2];
+  logic cm_ev_place[2];
 
   `define AZD_CM_PORTS(s) \
       .clk(clk), .rst_n(rst_n), .rr_valid(rr_valid), .rr_data(rr_data), .rr_ctrl(rr_ctrl), \
@@ -85,7 +86,8 @@ module azd_rx_commit_miter (
       .cm_commit_seq(cm_commit_seq[s]), \
       .cm_commit_pos(cm_commit_pos[s]), \
       .cm_rollback(cm_rollback[s]), \
-      .cm_guard(cm_guard[s])
+      .cm_guard(cm_guard[s]), \
+      .cm_ev_place(cm_ev_place[s])
 
   azd_rx_commit #(.BUILD(BUILD)) u_orig (`AZD_CM_PORTS(0));
   azd_rx_commit_mut #(.BUILD(BUILD)) u_mut (`AZD_CM_PORTS(1));
@@ -114,6 +116,7 @@ module azd_rx_commit_miter (
     assert (cm_commit_pos[0] == cm_commit_pos[1]);
     assert (cm_rollback[0] == cm_rollback[1]);
     assert (cm_guard[0] == cm_guard[1]);
+    assert (cm_ev_place[0] == cm_ev_place[1]);
   end
 
   // inductive strengthening: the copies differ at most in the tail bits of an entry whose
@@ -133,6 +136,7 @@ module azd_rx_commit_miter (
     assert (u_orig.cm_waiting == u_mut.cm_waiting);
     assert (u_orig.cm_link_q == u_mut.cm_link_q);
     assert (u_orig.cm_lost == u_mut.cm_lost);
+    assert (u_orig.cm_unknown == u_mut.cm_unknown);
     assert (u_orig.cm_taint == u_mut.cm_taint);
     assert (u_orig.cw_abort == u_mut.cw_abort);
     assert (u_orig.cw_seg_bytes == u_mut.cw_seg_bytes);

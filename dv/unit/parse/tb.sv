@@ -90,7 +90,7 @@ module parse_env #(
   logic cw_abort;
   logic [7:0] cm_commit_seq;
   logic [3:0] cm_commit_pos;
-  logic cm_rollback, cm_guard;
+  logic cm_rollback, cm_guard, cm_ev_place;
 
   azd_ctrl_stamp #(
       .BUILD(BUILD)
@@ -173,6 +173,7 @@ module parse_env #(
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
+      .cm_ev_place(cm_ev_place),
       .cm_guard(cm_guard)
   );
 
@@ -508,6 +509,7 @@ module parse_env #(
   bit target_pending = 0;
   bit rx_dirty = 0;
   int injected = 0, unknown_made = 0, framing_made = 0, faults_made = 0;
+  int place_events = 0, fault_beats = 0;
 
   function automatic bit form_unknown(logic [63:0] w);
     logic [3:0] eopf = w[60:57];
@@ -528,6 +530,7 @@ module parse_env #(
     int pos = $urandom_range(0, WORDS - 1);
     int closers = 0;
     int cut = -1;
+    bit fault_here = 0;
     bit vary = ($urandom_range(0, 3) == 0);
     int vary_pos = $urandom_range(0, WORDS - 1);
     bad = '0;
@@ -600,9 +603,11 @@ module parse_env #(
         z[63:61] = K_BURST;
         z[39:32] = $urandom_range(0, CHANNELS - 1);
         faults_made++;
+        fault_here = 1;
       end else if (kind == 11 && i == cut) begin
         z[63:61] = K_IDLE;
         faults_made++;
+        fault_here = 1;
       end else if (vary && i == vary_pos) begin
         if (w[63:61] != K_BURST && w[63:61] != K_SOP) z[39:32] = $urandom_range(0, 255);
         z[31:24] = $urandom_range(0, 255);
@@ -634,6 +639,7 @@ module parse_env #(
         if (w[60:57] == L_REPLAY && w[23:0] == want) rx_acc = INIT;
       end else rx_acc = INIT;
     end
+    if (fault_here) fault_beats++;
     p.data = data;
     p.ctrl = ctrl & ~bad;
     p.link = 0;
@@ -1144,6 +1150,7 @@ module parse_env #(
               cw_seg_n[14:10]
           );
       end
+      if (cm_ev_place) place_events++;
       if (cm_rollback) begin
         rollbacks++;
         if (cm_guard) guards++;
@@ -1290,6 +1297,13 @@ module parse_env #(
       if (err_rate >= 20 && faults_made == 0) fail("no protocol fault was made");
       if (C2C && aborts == 0) fail("errors but no abort");
     end
+    // every protocol fault is counted once; in d2d a beat behind an earlier error is never taken
+    if (C2C && place_events != fault_beats)
+      fail($sformatf(
+           "%0d beats with words out of place counted, %0d made", place_events, fault_beats));
+    if (!C2C && (place_events > fault_beats || (fault_beats > 0 && place_events == 0)))
+      fail($sformatf(
+           "%0d beats with words out of place counted, %0d made", place_events, fault_beats));
     if (guard_rate > 0 && !C2C && guards == 0) fail("no guard rollback");
     if (small_mix != 0 && three_seg_beats == 0) fail("no beat with three segments");
     if (peer_at > 0) begin
@@ -1310,9 +1324,9 @@ module parse_env #(
         C2C ? "c2c" : "d2d", next_abs, bursts_sent, packets_sent, bursts_got, packets_got,
         packets_flagged, packets_lost);
     $display(
-        "%s: %0d errors injected (%0d framing, %0d unknown, %0d protocol), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
-        C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, faults_made, rollbacks, guards,
-        aborts, three_seg_beats, zero_len_segs);
+        "%s: %0d errors injected (%0d framing, %0d unknown, %0d protocol in %0d beats, %0d counted), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
+        C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, faults_made, fault_beats,
+        place_events, rollbacks, guards, aborts, three_seg_beats, zero_len_segs);
     if (!C2C) $display("d2d: %0d beats with a sequence fold off the count", fold_rejects);
   endtask
 
