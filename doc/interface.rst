@@ -530,8 +530,9 @@ channels 0 to 63 at most 3 periods of ``fc_rx_clk`` and 8 core cycles after
 the rising edge that ends its period 33. Each failure reaches the core within
 the same bound, counts OOB_CRC4 and holds every packet channel at XOFF until a
 good round has reached the core. Results reach the core in the order of the
-rounds, and failures that follow each other within 8 periods can count once. The assertion of ``fc_rx_rst_n``
-counts as one failure, and no round is accepted while it is asserted. The
+rounds, and failures that follow each other within 8 periods can count once. An assertion of ``fc_rx_rst_n``
+of any width counts as one failure, and no round is accepted until the
+receive domain has left reset. The
 calendar age rule of :doc:`flow_control` applies as well, so a stopped
 ``fc_rx_clk`` forces XOFF after CAL_TIMEOUT cycles.
 

@@ -280,7 +280,8 @@ core, C2C        As in D2D. The out-of-band transmitter keeps running and sends
                  OOB_CRC4. The first good round after the reset restores the
                  states. No data is lost, and the lanes are not affected.
 ``fc_rx_clk``    The core sees the reset through a synchronizer, counts one
-                 OOB_CRC4 and forces every channel to XOFF. The receiver
+                 OOB_CRC4 and forces every channel to XOFF, however short the
+                 assertion of ``fc_rx_rst_n``. The receiver
                  searches for FC_SYNC after the reset, and the first good round
                  restores the states. No data is lost.
 ===============  ===============================================================

@@ -198,14 +198,23 @@ module azd_oob_fc_rx (
       .dst_data (ofr_hs_data)
   );
 
-  // the receive domain's reset seen from the core clock
+  // The core sees the receive domain's reset through a flop of that domain, cleared by the
+  // domain's reset synchronizer, so even an assertion of fc_rx_rst_n between two core clock edges
+  // holds the core's view down for at least two fc_rx_clk periods.
+  reg ofr_rx_live_q;
+
+  always @(posedge fc_rx_clk or negedge ofr_rx_rst_n) begin
+    if (!ofr_rx_rst_n) ofr_rx_live_q <= 1'b0;
+    else ofr_rx_live_q <= 1'b1;
+  end
+
   wire ofr_rx_up;
   reg  ofr_rx_up_q;
 
   azd_sync u_rx_up_sync (
       .clk(clk),
       .rst_n(rst_n),
-      .d(fc_rx_rst_n),
+      .d(ofr_rx_live_q),
       .q(ofr_rx_up)
   );
 

@@ -429,6 +429,44 @@ module tb;
       fail("first value after the core reset not delivered");
   endtask
 
+  // a receive-domain reset of 800 ps, 200 ps after a core clock edge and with no fc_rx_clk edge
+  // near it, counts one failure like any other
+  task automatic test_short_reset();
+    logic [N-1:0] c;
+    result_t want[$];
+    realtime start;
+    for (int k = 0; k < 6; k++) begin
+      gen_round(rand_cal(), R_GOOD, 0);
+      repeat (80) @(posedge clk);
+      gen_seen.delete();
+      want.delete();
+      fork
+        gen_round(rand_cal(), R_GOOD, 0);
+        begin
+          repeat ($urandom_range(2, 30)) @(posedge gen_clk);
+          @(posedge clk);
+          #0.2;
+          start = $realtime;
+          gen_rx_rst_n = 0;
+          #0.8;
+          gen_rx_rst_n = 1;
+          if (gen_clk_edge > start) fail("fc_rx_clk edge during the short reset");
+        end
+      join
+      c = rand_cal();
+      gen_round(c, R_GOOD, 0);
+      gen_idle(2);
+      repeat (80) @(posedge clk);
+      want.push_back('{0, '0, 0});
+      want.push_back('{1, c, 0});
+      want.push_back('{0, '0, 0});
+      expect_results(gen_seen, want, $sformatf("short receive domain reset %0d", k));
+    end
+  endtask
+
+  realtime gen_clk_edge = 0;
+  always @(gen_clk) gen_clk_edge = $realtime;
+
   string test;
   int seed;
 
@@ -443,6 +481,7 @@ module tb;
       "loop": test_loop();
       "errors": test_errors();
       "resets": test_resets();
+      "short_reset": test_short_reset();
       default: fail({"unknown test ", test});
     endcase
     $display("TEST PASSED");
