@@ -552,8 +552,9 @@ channels 0 to 63 at most 3 periods of ``fc_rx_clk`` and 8 core cycles after
 the rising edge that ends its period 33. Each failure reaches the core within
 the same bound, counts OOB_CRC4 and holds every packet channel at XOFF until a
 good round has reached the core. Results reach the core in the order of the
-rounds, and failures that follow each other within 8 periods can count once. The assertion of ``fc_rx_rst_n``
-counts as one failure, and no round is accepted while it is asserted. The
+rounds, and failures that follow each other within 8 periods can count once. An assertion of ``fc_rx_rst_n``
+of any width counts as one failure, and no round is accepted until the
+receive domain has left reset. The
 calendar age rule of :doc:`flow_control` applies as well, so a stopped
 ``fc_rx_clk`` forces XOFF after CAL_TIMEOUT cycles.
 
@@ -714,12 +715,16 @@ Counters
 ~~~~~~~~
 
 Counter ``n`` is at ``0x100 + 4n``. Each is 32 bits and saturates at all
-ones. Counters 0 to 18 count the cycles in which their event occurs, and for
-a per-lane event a cycle counts once however many lanes report it. Counters
-19 to 21 count packets: each adds the number of ports that report the event
-in a cycle, up to two. A write of any value clears a counter. If events
-occur in the cycle of the clearing write, the counter reads their number
-afterwards (1 for counters 0 to 18), so no event is lost. Every counter
+ones. FRAMING counts blocks, so it adds every lane that reports a block with
+framing bits 00 or 11 in a cycle. UNKNOWN adds one for a beat that holds a
+control word of unknown form and one for a beat that holds a word out of
+place (:doc:`operation`), which are found at different stages, so a beat
+with both counts 2. The other counters 0 to 18 count the cycles in which
+their event occurs, and for a per-lane event a cycle counts once however
+many lanes report it. Counters 19 to 21 count packets: each adds the number
+of ports that report the event in a cycle, up to two. A write of any value
+clears a counter. If events occur in the cycle of the clearing write, the
+counter reads their number afterwards, so no event is lost. Every counter
 resets to 0.
 
 SEQ_GAP counts a numbered beat whose sequence number does not match while
@@ -739,8 +744,10 @@ with bit 63 clear.
 n    Counter              Event
 ===  ===================  ======================================================
 0    CRC24                a control word failed CRC24
-1    FRAMING              a block had framing bits 00 or 11
-2    UNKNOWN              a control word of unknown form
+1    FRAMING              a block had framing bits 00 or 11 on a block-locked
+                          lane
+2    UNKNOWN              a control word of unknown form, or a word out of
+                          place in its beat
 3    SEQ_GAP              a beat's sequence number did not match (D2D)
 4    REPLAY               a replay started (D2D)
 5    ACK_TIMEOUT          the acknowledge timeout expired (D2D)

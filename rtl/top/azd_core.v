@@ -336,6 +336,7 @@ module azd_core (
   wire [LANES-1:0] lrx_ev_crc32;
   wire [LANES-1:0] lrx_ev_skip;
   wire [LANES-1:0] lrx_ev_phy_loss;
+  wire [LANES-1:0] lrx_ev_framing;
 
   // link manager
   wire lm_link_up;
@@ -461,7 +462,6 @@ module azd_core (
   wire [AZD_SEQ_W-1:0] pc_fold;
   wire pc_fold_split;
   wire pc_ev_crc24;
-  wire pc_ev_framing;
   wire pc_ev_unknown;
   wire rr_valid;
   wire [AZD_BEAT_W-1:0] rr_data;
@@ -476,6 +476,7 @@ module azd_core (
   wire [AZD_POS_W-1:0] cm_commit_pos;
   wire cm_rollback;
   wire cm_guard;
+  wire cm_ev_place;
 
   // commit bus and reassembly
   wire cw_valid;
@@ -530,8 +531,8 @@ module azd_core (
   wire fc_ev_cal_timeout;
 
   // counters and interrupts
-  wire [AZD_CNT_RX_PKTS-1:0] cnt_ev;
-  wire [(AZD_COUNTERS-AZD_CNT_RX_PKTS)*2-1:0] cnt_pkt;
+  localparam integer INC_W = AZD_CNT_INC_W;
+  wire [AZD_COUNTERS*INC_W-1:0] cnt_inc;
   wire [AZD_INT_SOURCES-1:0] int_ev;
 
   // registers
@@ -580,8 +581,7 @@ module azd_core (
       .lrx_mf_lock(lane_pad(lrx_mf_lock)),
       .rs_pool_used(rs_pool_used),
       .fc_xon(fc_xon),
-      .cnt_ev(cnt_ev),
-      .cnt_pkt(cnt_pkt),
+      .cnt_inc(cnt_inc),
       .int_ev(int_ev)
   );
 
@@ -593,32 +593,73 @@ module azd_core (
     end
   endfunction
 
-  // counter events, per-lane events merged
-  assign cnt_ev[AZD_CNT_CRC24] = pc_ev_crc24;
-  assign cnt_ev[AZD_CNT_FRAMING] = pc_ev_framing;
-  assign cnt_ev[AZD_CNT_UNKNOWN] = pc_ev_unknown;
-  assign cnt_ev[AZD_CNT_SEQ_GAP] = rr_ev_seq_gap;
-  assign cnt_ev[AZD_CNT_REPLAY] = rt_ev_replay;
-  assign cnt_ev[AZD_CNT_ACK_TIMEOUT] = rt_ev_ack_timeout;
-  assign cnt_ev[AZD_CNT_RETRAIN] = lm_ev_retrain;
-  assign cnt_ev[AZD_CNT_POOL_GUARD] = cm_guard;
-  assign cnt_ev[AZD_CNT_BLOCK_LOCK_LOSS] = |lrx_ev_blk_loss;
-  assign cnt_ev[AZD_CNT_MF_LOCK_LOSS] = |lrx_ev_mf_loss;
-  assign cnt_ev[AZD_CNT_SCRAM_BAD] = |lrx_ev_scr_bad;
-  assign cnt_ev[AZD_CNT_CRC32] = |lrx_ev_crc32;
-  assign cnt_ev[AZD_CNT_ALIGN_LOSS] = lm_ev_align_loss;
-  assign cnt_ev[AZD_CNT_PHY_LOCK_LOSS] = |lrx_ev_phy_loss;
-  assign cnt_ev[AZD_CNT_CAL_TIMEOUT] = fc_ev_cal_timeout;
-  assign cnt_ev[AZD_CNT_PEER_RESET] = lm_peer_reset;
-  assign cnt_ev[AZD_CNT_DEGRADE] = lm_ev_degrade;
-  assign cnt_ev[AZD_CNT_OOB_CRC4] = (D2D == 0) && ofr_cal_fail;
-  assign cnt_ev[AZD_CNT_SKIP_DROP] = |lrx_ev_skip;
+  function automatic [INC_W-1:0] one_event;
+    input event_bit;
+    begin
+      one_event = {{INC_W - 1{1'b0}}, event_bit};
+    end
+  endfunction
+
+  function automatic [INC_W-1:0] two_events;
+    input first_bit;
+    input second_bit;
+    begin
+      two_events = one_event(first_bit) + one_event(second_bit);
+    end
+  endfunction
+
+  // blocks with bad framing on every lane, summed as a tree
+  function automatic [INC_W-1:0] lane_sum;
+    input [AZD_LANES_MAX-1:0] bits;
+    reg [AZD_LANES_MAX*INC_W-1:0] part;
+    integer width;
+    integer k;
+    begin
+      for (k = 0; k < AZD_LANES_MAX; k = k + 1) part[k*INC_W+:INC_W] = one_event(bits[k]);
+      for (width = AZD_LANES_MAX >> 1; width > 0; width = width >> 1) begin
+        for (k = 0; k < width; k = k + 1)
+        part[k*INC_W+:INC_W] = part[2*k*INC_W+:INC_W] + part[(2*k+1)*INC_W+:INC_W];
+      end
+      lane_sum = part[INC_W-1:0];
+    end
+  endfunction
+
+  // the lane sum is registered so that it does not sit in front of the counter adder
+  reg [INC_W-1:0] cnt_framing_q;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) cnt_framing_q <= {INC_W{1'b0}};
+    else cnt_framing_q <= lane_sum(lane_pad(lrx_ev_framing));
+  end
+
+  // counter increments; other per-lane events count once per cycle
+  assign cnt_inc[AZD_CNT_CRC24*INC_W+:INC_W] = one_event(pc_ev_crc24);
+  assign cnt_inc[AZD_CNT_FRAMING*INC_W+:INC_W] = cnt_framing_q;
+  assign cnt_inc[AZD_CNT_UNKNOWN*INC_W+:INC_W] = two_events(pc_ev_unknown, cm_ev_place);
+  assign cnt_inc[AZD_CNT_SEQ_GAP*INC_W+:INC_W] = one_event(rr_ev_seq_gap);
+  assign cnt_inc[AZD_CNT_REPLAY*INC_W+:INC_W] = one_event(rt_ev_replay);
+  assign cnt_inc[AZD_CNT_ACK_TIMEOUT*INC_W+:INC_W] = one_event(rt_ev_ack_timeout);
+  assign cnt_inc[AZD_CNT_RETRAIN*INC_W+:INC_W] = one_event(lm_ev_retrain);
+  assign cnt_inc[AZD_CNT_POOL_GUARD*INC_W+:INC_W] = one_event(cm_guard);
+  assign cnt_inc[AZD_CNT_BLOCK_LOCK_LOSS*INC_W+:INC_W] = one_event(|lrx_ev_blk_loss);
+  assign cnt_inc[AZD_CNT_MF_LOCK_LOSS*INC_W+:INC_W] = one_event(|lrx_ev_mf_loss);
+  assign cnt_inc[AZD_CNT_SCRAM_BAD*INC_W+:INC_W] = one_event(|lrx_ev_scr_bad);
+  assign cnt_inc[AZD_CNT_CRC32*INC_W+:INC_W] = one_event(|lrx_ev_crc32);
+  assign cnt_inc[AZD_CNT_ALIGN_LOSS*INC_W+:INC_W] = one_event(lm_ev_align_loss);
+  assign cnt_inc[AZD_CNT_PHY_LOCK_LOSS*INC_W+:INC_W] = one_event(|lrx_ev_phy_loss);
+  assign cnt_inc[AZD_CNT_CAL_TIMEOUT*INC_W+:INC_W] = one_event(fc_ev_cal_timeout);
+  assign cnt_inc[AZD_CNT_PEER_RESET*INC_W+:INC_W] = one_event(lm_peer_reset);
+  assign cnt_inc[AZD_CNT_DEGRADE*INC_W+:INC_W] = one_event(lm_ev_degrade);
+  assign cnt_inc[AZD_CNT_OOB_CRC4*INC_W+:INC_W] = one_event((D2D == 0) && ofr_cal_fail);
+  assign cnt_inc[AZD_CNT_SKIP_DROP*INC_W+:INC_W] = one_event(|lrx_ev_skip);
 
   // packets, one count per port and direction
-  assign cnt_pkt[(AZD_CNT_RX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_rx_pkt[0]} + {1'b0, rs_ev_rx_pkt[1]};
-  assign cnt_pkt[(AZD_CNT_TX_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, s0_axis_tvalid & s0_axis_tready & s0_axis_tlast} +
-      {1'b0, s1_axis_tvalid & s1_axis_tready & s1_axis_tlast};
-  assign cnt_pkt[(AZD_CNT_ERR_PKTS-AZD_CNT_RX_PKTS)*2+:2] = {1'b0, rs_ev_err_pkt[0]} + {1'b0, rs_ev_err_pkt[1]};
+  assign cnt_inc[AZD_CNT_RX_PKTS*INC_W+:INC_W] = two_events(rs_ev_rx_pkt[0], rs_ev_rx_pkt[1]);
+  assign cnt_inc[AZD_CNT_TX_PKTS*INC_W+:INC_W] = two_events(
+      s0_axis_tvalid & s0_axis_tready & s0_axis_tlast,
+      s1_axis_tvalid & s1_axis_tready & s1_axis_tlast
+  );
+  assign cnt_inc[AZD_CNT_ERR_PKTS*INC_W+:INC_W] = two_events(rs_ev_err_pkt[0], rs_ev_err_pkt[1]);
 
   assign int_ev[AZD_INT_LINK_DOWN] = lm_ev_link_down;
   assign int_ev[AZD_INT_LINK_UP] = lm_ev_link_up;
@@ -626,7 +667,7 @@ module azd_core (
   assign int_ev[AZD_INT_RETRAIN] = lm_ev_retrain;
   assign int_ev[AZD_INT_PEER_RESET] = lm_peer_reset;
   assign int_ev[AZD_INT_LINK_FAIL] = lm_ev_link_fail;
-  assign int_ev[AZD_INT_COUNTER] = |cnt_ev[AZD_CNT_SKIP_DROP:AZD_CNT_CRC24];
+  assign int_ev[AZD_INT_COUNTER] = |cnt_inc[AZD_CNT_RX_PKTS*INC_W-1:0];
 
   // link manager
   azd_link_mgr #(
@@ -716,7 +757,8 @@ module azd_core (
           .lrx_ev_scr_bad(lrx_ev_scr_bad[lane]),
           .lrx_ev_crc32(lrx_ev_crc32[lane]),
           .lrx_ev_skip(lrx_ev_skip[lane]),
-          .lrx_ev_phy_loss(lrx_ev_phy_loss[lane])
+          .lrx_ev_phy_loss(lrx_ev_phy_loss[lane]),
+          .lrx_ev_framing(lrx_ev_framing[lane])
       );
     end
   endgenerate
@@ -1084,7 +1126,6 @@ module azd_core (
       .pc_fold(pc_fold),
       .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
-      .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)
   );
 
@@ -1122,7 +1163,8 @@ module azd_core (
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
-      .cm_guard(cm_guard)
+      .cm_guard(cm_guard),
+      .cm_ev_place(cm_ev_place)
   );
 
   azd_rx_reasm #(

@@ -70,7 +70,7 @@ module parse_env #(
   logic [7:0] pc_link_seq, pc_link_id, pc_seq, pc_ack;
   logic pc_fold_valid, pc_fold_split;
   logic [7:0] pc_fold;
-  logic pc_ev_crc24, pc_ev_framing, pc_ev_unknown;
+  logic pc_ev_crc24, pc_ev_unknown;
 
   logic rr_valid;
   logic [BEAT_W-1:0] rr_data;
@@ -90,7 +90,7 @@ module parse_env #(
   logic cw_abort;
   logic [7:0] cm_commit_seq;
   logic [3:0] cm_commit_pos;
-  logic cm_rollback, cm_guard;
+  logic cm_rollback, cm_guard, cm_ev_place;
 
   azd_ctrl_stamp #(
       .BUILD(BUILD)
@@ -136,7 +136,6 @@ module parse_env #(
       .pc_fold(pc_fold),
       .pc_fold_split(pc_fold_split),
       .pc_ev_crc24(pc_ev_crc24),
-      .pc_ev_framing(pc_ev_framing),
       .pc_ev_unknown(pc_ev_unknown)
   );
 
@@ -174,6 +173,7 @@ module parse_env #(
       .cm_commit_seq(cm_commit_seq),
       .cm_commit_pos(cm_commit_pos),
       .cm_rollback(cm_rollback),
+      .cm_ev_place(cm_ev_place),
       .cm_guard(cm_guard)
   );
 
@@ -496,7 +496,7 @@ module parse_env #(
     bit fold_valid, fold_split;
     logic [7:0] fold;
     logic [WORDS*8-1:0] word_fold;
-    bit ev_crc, ev_framing, ev_unknown;
+    bit ev_crc, ev_unknown;
     bit tx_link;
     int abs;
     int epoch;
@@ -509,6 +509,7 @@ module parse_env #(
   bit target_pending = 0;
   bit rx_dirty = 0;
   int injected = 0, unknown_made = 0, framing_made = 0, faults_made = 0;
+  int place_events = 0, fault_beats = 0;
 
   function automatic bit form_unknown(logic [63:0] w);
     logic [3:0] eopf = w[60:57];
@@ -529,6 +530,7 @@ module parse_env #(
     int pos = $urandom_range(0, WORDS - 1);
     int closers = 0;
     int cut = -1;
+    bit fault_here = 0;
     bit vary = ($urandom_range(0, 3) == 0);
     int vary_pos = $urandom_range(0, WORDS - 1);
     bad = '0;
@@ -568,7 +570,6 @@ module parse_env #(
     p.bad = '0;
     p.word_fold = '0;
     p.ev_crc = 0;
-    p.ev_framing = |bad;
     p.ev_unknown = 0;
     for (int i = 0; i < WORDS; i++) begin
       logic [63:0] w = data[64*i+:64];
@@ -602,9 +603,11 @@ module parse_env #(
         z[63:61] = K_BURST;
         z[39:32] = $urandom_range(0, CHANNELS - 1);
         faults_made++;
+        fault_here = 1;
       end else if (kind == 11 && i == cut) begin
         z[63:61] = K_IDLE;
         faults_made++;
+        fault_here = 1;
       end else if (vary && i == vary_pos) begin
         if (w[63:61] != K_BURST && w[63:61] != K_SOP) z[39:32] = $urandom_range(0, 255);
         z[31:24] = $urandom_range(0, 255);
@@ -636,6 +639,7 @@ module parse_env #(
         if (w[60:57] == L_REPLAY && w[23:0] == want) rx_acc = INIT;
       end else rx_acc = INIT;
     end
+    if (fault_here) fault_beats++;
     p.data = data;
     p.ctrl = ctrl & ~bad;
     p.link = 0;
@@ -1110,15 +1114,9 @@ module parse_env #(
                want.fold_split,
                want.fold
                ));
-        if ({pc_ev_crc24, pc_ev_framing, pc_ev_unknown} !== {want.ev_crc, want.ev_framing, want.ev_unknown})
+        if ({pc_ev_crc24, pc_ev_unknown} !== {want.ev_crc, want.ev_unknown})
           fail($sformatf(
-               "events %b%b%b, model %b%b%b",
-               pc_ev_crc24,
-               pc_ev_framing,
-               pc_ev_unknown,
-               want.ev_crc,
-               want.ev_framing,
-               want.ev_unknown
+               "events %b%b, model %b%b", pc_ev_crc24, pc_ev_unknown, want.ev_crc, want.ev_unknown
                ));
         fwd = want;
       end
@@ -1152,6 +1150,7 @@ module parse_env #(
               cw_seg_n[14:10]
           );
       end
+      if (cm_ev_place) place_events++;
       if (cm_rollback) begin
         rollbacks++;
         if (cm_guard) guards++;
@@ -1298,6 +1297,13 @@ module parse_env #(
       if (err_rate >= 20 && faults_made == 0) fail("no protocol fault was made");
       if (C2C && aborts == 0) fail("errors but no abort");
     end
+    // every protocol fault is counted once; in d2d a beat behind an earlier error is never taken
+    if (C2C && place_events != fault_beats)
+      fail($sformatf(
+           "%0d beats with words out of place counted, %0d made", place_events, fault_beats));
+    if (!C2C && (place_events > fault_beats || (fault_beats > 0 && place_events == 0)))
+      fail($sformatf(
+           "%0d beats with words out of place counted, %0d made", place_events, fault_beats));
     if (guard_rate > 0 && !C2C && guards == 0) fail("no guard rollback");
     if (small_mix != 0 && three_seg_beats == 0) fail("no beat with three segments");
     if (peer_at > 0) begin
@@ -1318,9 +1324,9 @@ module parse_env #(
         C2C ? "c2c" : "d2d", next_abs, bursts_sent, packets_sent, bursts_got, packets_got,
         packets_flagged, packets_lost);
     $display(
-        "%s: %0d errors injected (%0d framing, %0d unknown, %0d protocol), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
-        C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, faults_made, rollbacks, guards,
-        aborts, three_seg_beats, zero_len_segs);
+        "%s: %0d errors injected (%0d framing, %0d unknown, %0d protocol in %0d beats, %0d counted), %0d rollbacks (%0d guard), %0d aborts, %0d three-segment beats, %0d closing-only segments",
+        C2C ? "c2c" : "d2d", injected, framing_made, unknown_made, faults_made, fault_beats,
+        place_events, rollbacks, guards, aborts, three_seg_beats, zero_len_segs);
     if (!C2C) $display("d2d: %0d beats with a sequence fold off the count", fold_rejects);
   endtask
 
