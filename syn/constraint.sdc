@@ -1,6 +1,7 @@
-# core clock, 360 MHz (ASAP7 times in ps)
-set clk_period 2780
-set fc_period 11111
+# core clock 360 MHz and out-of-band clock 90 MHz (ASAP7 times in ps),
+# each period rounded down so that no clock is slower than its requirement
+set clk_period 2777.77
+set fc_period 11111.11
 
 # Every port faces a flip-flop of the neighbouring block on the same clock.
 # The far side may spend 30% of the cycle (clock-to-output, wire and a gate
