@@ -123,6 +123,7 @@ synth:
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) NUM_CORES=4 synth
 	$(ORFS) DESIGN_NAME=$(SYN_TOP) NUM_CORES=4 run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl
 	@head -1 $(SYN_REPORTS)/$(SYN_TOP)/base/synth_timing.txt | grep -v "slack -"
+	@tail -1 $(SYN_REPORTS)/$(SYN_TOP)/base/synth_timing.txt | grep PASS
 
 # a unit is named alone or as unit:size, where the size picks a reduced configuration of
 # syn/config.mk and the flow variant pnr_size

@@ -50,101 +50,11 @@ foreach corner {WC BC} {
   if {$setup < 0 || $hold < 0} { set pass 0 }
 }
 
-# constraint coverage: OpenSTA's check_setup with every check, each count
-# printed, and a warning that is not read here fails. The forwarded
-# out-of-band clock leaves as an output port with no delay of its own,
-# because it is the reference of the delays of the pins it forwards, so the
-# port of a generated clock is left out of the counts.
-set checks_file $::env(REPORTS_DIR)/pnr_checks.txt
-file delete $checks_file
-set check_names {
-  {unclocked register/latch pin} "unclocked register pins"
-  {unconstrained endpoint} "unconstrained endpoints"
-  {generated clock} "generated clocks without a source"
-  {combinational loop} "combinational loops"
-  {input port} "input ports without a delay"
-  {output port} "output ports without a delay"
-  {register/latch pin} "register pins with more than one clock"
-}
-set clock_outputs {}
-foreach clock [all_clocks] {
-  if {![get_property $clock is_generated]} continue
-  foreach source [get_property $clock sources] {
-    lappend clock_outputs [get_full_name $source]
-  }
-}
-set counts [dict create]
-foreach {pattern label} $check_names {
-  dict set counts $label 0
-}
-if {[catch {check_setup -verbose > $checks_file} message] || ![file exists $checks_file]} {
-  lappend lines "check_setup did not run: $message"
-  set pass 0
-} else {
-  set handle [open $checks_file]
-  set label ""
-  foreach line [split [read $handle] "\n"] {
-    if {[string match "Warning*" $line]} {
-      set label ""
-      if {[regexp {There (?:are|is) [0-9]+ (.*)\.$} $line -> what]} {
-        foreach {pattern name} $check_names {
-          if {[string first $pattern $what] >= 0} {
-            set label $name
-            break
-          }
-        }
-      }
-      if {$label eq ""} {
-        lappend lines "check_setup warning not understood: $line"
-        set pass 0
-      }
-    } elseif {[regexp {^\s+(\S+)} $line -> object] && $label ne ""} {
-      if {[lsearch -exact $clock_outputs $object] < 0 ||
-          [lsearch -exact {"unconstrained endpoints" "output ports without a delay"} $label] < 0} {
-        dict incr counts $label
-      }
-    } elseif {[string trim $line] ne ""} {
-      lappend lines "check_setup line not understood: $line"
-      set pass 0
-    }
-  }
-  close $handle
-}
-dict for {label count} $counts {
-  lappend lines "$label: $count"
-  if {$count > 0} { set pass 0 }
-}
-
-# Every clock port of the block has its clock: the core and out-of-band
-# inputs a clock of their own, the forwarded out-of-band clock a generated
-# clock. Register clock pins reached by no clock are counted apart from
-# check_setup as well.
-set missing {}
-foreach name {clk fc_clk fc_rx_clk fc_tx_clk} {
-  set port [get_ports -quiet $name]
-  if {[llength $port] == 0} continue
-  set found 0
-  foreach clock [all_clocks] {
-    foreach source [get_property $clock sources] {
-      if {[get_full_name $source] eq $name} { set found 1 }
-    }
-  }
-  if {!$found} { lappend missing $name }
-}
-lappend lines [string trim "clock ports without a clock: [llength $missing] $missing"]
-if {[llength $missing] > 0} { set pass 0 }
-set clocked [dict create]
-foreach clock [all_clocks] {
-  foreach pin [all_registers -clock $clock -clock_pins] {
-    dict set clocked [get_full_name $pin] 1
-  }
-}
-set unclocked 0
-foreach pin [all_registers -clock_pins] {
-  if {![dict exists $clocked [get_full_name $pin]]} { incr unclocked }
-}
-lappend lines "register clock pins reached by no clock: $unclocked"
-if {$unclocked > 0} { set pass 0 }
+# constraint coverage
+source [file join [file dirname [file normalize [info script]]] checks.tcl]
+lassign [constraint_checks $::env(REPORTS_DIR)/pnr_checks.txt] check_lines check_pass
+lappend lines {*}$check_lines
+if {!$check_pass} { set pass 0 }
 
 # size without fill, decap and tap cells
 set cells 0
