@@ -489,10 +489,30 @@ fc_rx_sync    1     in   ignored      FC_SYNC from the far side
 
 FC_CLK is ``fc_clk`` forwarded through the clock wrapper and toggles whenever
 ``fc_clk`` runs, also in reset. FC_DATA and FC_SYNC change after each edge of
-FC_CLK and are sampled by the receiver on the following edge, so each bit is
-valid for half a period around the sampling edge. The bit launched after a
-rising edge is the even entry of a pair and the bit launched after the
-following falling edge is the odd entry.
+FC_CLK and are sampled by the receiver on the following edge. The bit
+launched after a rising edge is the even entry of a pair and the bit launched
+after the following falling edge is the odd entry.
+
+Both directions are timed against one pin budget, which applies to every
+edge of FC_CLK. The transmitter is signed off to its launch window and the
+receiver to the launch window widened by the board skew and the sampling
+margin, so two adapters joined pin to pin that each pass sign-off work as a
+pair with the sampling margin to spare.
+
+==========================  =================================================
+Budget item                 Value
+==========================  =================================================
+launch window               FC_DATA and FC_SYNC change 350 to 1,300 ps after
+                            the FC_CLK edge, at the transmitting pins
+board skew                  at most 250 ps either way between FC_CLK and
+                            FC_DATA or FC_SYNC
+valid window                FC_DATA and FC_SYNC are stable at the receiving
+                            pins from 1,550 ps after a received FC_CLK edge
+                            to 100 ps after the next edge, which samples them
+sampling margin             50 ps at each end of the valid window
+receiver sign-off window    stable from 1,600 ps after the edge to 50 ps
+                            after the next edge
+==========================  =================================================
 
 A round is 34 periods. Period ``k`` for ``k`` from 0 to 31 carries entries
 ``2k`` and ``2k + 1``, entry ``c`` being the XON state of channel ``c``

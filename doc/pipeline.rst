@@ -1,7 +1,7 @@
 Pipeline
 ========
 
-The core runs on one 360 MHz clock (2.78 ns) and moves one 16-word beat per
+The core runs on one 360 MHz clock (2.778 ns) and moves one 16-word beat per
 cycle in each direction. At the slow corner of ASAP7 a stage holds at most
 two 32-bit adds, so the CRC trees, the rotators and the priority encoders
 are spread over several stages. The transmit path from the packer to the
