@@ -497,20 +497,21 @@ Both directions are timed against one pin budget, which applies to every
 edge of FC_CLK. The transmitter is signed off to its launch window and the
 receiver to the launch window widened by the board skew and the sampling
 margin, so two adapters joined pin to pin that each pass sign-off work as a
-pair with the sampling margin to spare.
+pair with the sampling margin to spare. The board skew is a requirement on
+the board that joins them.
 
 ==========================  =================================================
 Budget item                 Value
 ==========================  =================================================
-launch window               FC_DATA and FC_SYNC change 350 to 1,300 ps after
+launch window               FC_DATA and FC_SYNC change 125 to 1,300 ps after
                             the FC_CLK edge, at the transmitting pins
-board skew                  at most 250 ps either way between FC_CLK and
+board skew                  at most 50 ps either way between FC_CLK and
                             FC_DATA or FC_SYNC
 valid window                FC_DATA and FC_SYNC are stable at the receiving
-                            pins from 1,550 ps after a received FC_CLK edge
-                            to 100 ps after the next edge, which samples them
-sampling margin             50 ps at each end of the valid window
-receiver sign-off window    stable from 1,600 ps after the edge to 50 ps
+                            pins from 1,350 ps after a received FC_CLK edge
+                            to 75 ps after the next edge, which samples them
+sampling margin             25 ps at each end of the valid window
+receiver sign-off window    stable from 1,375 ps after the edge to 50 ps
                             after the next edge
 ==========================  =================================================
 

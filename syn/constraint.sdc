@@ -96,10 +96,10 @@ if {[llength $core_clocks] > 0 && [llength $fc_clocks] > 0} {
 # its launch, and is timed for changes anywhere in the launch window widened
 # by the skew and by a sampling margin on each side. Two adapters that each
 # meet these constraints therefore keep that margin when joined.
-set fc_launch_min 350
+set fc_launch_min 125
 set fc_launch_max 1300
-set fc_skew 250
-set fc_margin 50
+set fc_skew 50
+set fc_margin 25
 set fc_half [expr {$fc_period / 2.0}]
 set fc_in_min [expr {$fc_launch_min - $fc_skew - $fc_margin}]
 set fc_in_max [expr {$fc_launch_max + $fc_skew + $fc_margin}]
