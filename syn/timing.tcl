@@ -58,9 +58,18 @@ if {[llength $sync_async] > 0} {
 }
 
 # Every other reset is timed: recovery and removal at each asynchronous
-# pin, and reset to data and output paths. repair_design buffers each reset
-# tree as it fixes slew and capacitance, which stands for the tree that
-# placement builds, though without wire.
+# pin, and reset to data and output paths. Each reset tree is built as a
+# balanced buffer tree, which repair_design then sizes as it fixes slew and
+# capacitance. It stands for the tree that placement builds, without wire.
+source [file join [file dirname [file normalize [info script]]] reset_tree.tcl]
+set stage_cells {}
+foreach pin $sync_async {
+  lappend stage_cells [get_cells -of_objects $pin]
+}
+set tree_buffers 0
+if {[llength $stage_cells] > 0} {
+  set tree_buffers [buffer_reset_trees $stage_cells 16 BUFx4_ASAP7_75t_R]
+}
 repair_design
 
 set wc [sta::find_scene WC]
@@ -94,8 +103,8 @@ set removal [worst_path_slack $async_pins min BC]
 
 set summary [format "%s: worst setup slack %.0f ps, total negative slack %.0f ps\
   at the slow corner, recovery included; worst recovery slack %.0f ps at the\
-  slow corner, worst removal slack %.0f ps at the fast corner" \
-  $::env(DESIGN_NAME) $wns $tns $recovery $removal]
+  slow corner, worst removal slack %.0f ps at the fast corner; %d reset tree\
+  buffers" $::env(DESIGN_NAME) $wns $tns $recovery $removal $tree_buffers]
 
 set out [open $report w]
 puts $out $summary
