@@ -51,6 +51,14 @@ endif
 
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
+# The out-of-band transmitter must hold FC_DATA and FC_SYNC behind the
+# forwarded FC_CLK at its pins. Hold repair is run to a margin, because the
+# delays of both output routes change after detailed routing (a repair that
+# left +2 ps after global routing ended at -29 ps at the fast corner).
+ifeq ($(DESIGN_NAME),azd_oob_fc_tx)
+export HOLD_SLACK_MARGIN = 60
+endif
+
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
