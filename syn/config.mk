@@ -52,11 +52,12 @@ endif
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # The out-of-band transmitter must hold FC_DATA and FC_SYNC behind the
-# forwarded FC_CLK at its pins. Hold repair is run to a margin, because the
-# delays of both output routes change after detailed routing (a repair that
-# left +2 ps after global routing ended at -29 ps at the fast corner).
+# forwarded FC_CLK at its pins, so those pins and fc_clk are placed together
+# as they are at the pads. Placed apart, the route of FC_CLK across the block
+# alone took 68 ps more than the clock of the launch flip-flops, and hold
+# repair could not make up for it.
 ifeq ($(DESIGN_NAME),azd_oob_fc_tx)
-export HOLD_SLACK_MARGIN = 60
+export IO_CONSTRAINTS = $(SYN_DIR)/oob_fc_tx_pins.tcl
 endif
 
 # synthesis
