@@ -156,8 +156,9 @@ SEQ_GAP, CAL_TIMEOUT, ACK_TIMEOUT and ALIGN_LOSS, and `top_counter_clear`
 clears the packet counters with packet ends in the cycle of the clearing
 write.
 
-Synthesis of units alone on ASAP7 at the slow corner (2.78 ns, 834 ps port
-delays, before placement):
+Synthesis of units alone on ASAP7 at the slow corner, in earlier runs with
+the core clock constrained at 2,780 ps and 834 ps port delays, before
+placement:
 
 | Unit | Cells | Setup slack | Run |
 | --- | --- | --- | --- |
@@ -172,14 +173,33 @@ delays, before placement):
 The other units met timing alone in earlier runs. Their place and route
 results follow the synthesis of the tops.
 
-`make synth` of the D2D top (RTL of commit 3ef4be4) maps 1,791,602 cells,
-580 of them RAM macros, in 392,817 µm², and meets timing after synthesis at
-the slow corner: worst setup slack +310 ps, total negative slack 0 (2.78 ns,
-834 ps port delays, before placement). The worst path runs from the current
-channel register of a scheduler engine (`sch_cur_q`) to the record
-registers of transmit queue 0. The slack in the table is the worst over the
-endpoints of each unit. Both top runs predate the current packer, whose
-datapath was rebuilt afterwards to 50,458 cells alone.
+`make synth` of a top times the synthesized netlist at 360 MHz (2,777.77
+ps) and 90 MHz (11,111.11 ps) with 833 ps core port delays, before
+placement and with ideal clocks: setup and recovery at the slow corner and
+removal at the fast corner. Before placement `repair_design` inserts no
+buffer, so each reset tree below a reset synchronizer is first built as a
+balanced tree of buffers with at most 16 loads each and then sized. The
+tree has no wire. The release of the core reset is therefore timed to every
+unit, and the figures include recovery, removal and the paths from a reset
+synchronizer through logic to data pins and outputs (such as the core reset
+into `prdata` and `pslverr`). The one exception is the asynchronous pin of
+each reset synchronizer stage, which the raw reset input clears. Hold is not
+checked before placement. The run fails on negative setup, recovery or
+removal slack and on any unclocked register pin, unconstrained endpoint,
+port without a delay or clock port without a clock, each counted by
+OpenSTA's `check_setup` and printed in `synth_timing.txt`.
+
+`make synth` of the D2D top (RTL of commit 3ef4be4) mapped 1,791,602 cells,
+580 of them RAM macros, in 392,817 µm², with a worst setup slack of +310 ps
+and a total negative slack of 0 at the slow corner. That run was timed at
+2,780 ps by the earlier timing script, which put a false path on every
+asynchronous pin and took the reset synchronizers out of the timing graph,
+so its figures leave out recovery, removal and every path from a reset
+synchronizer. The worst path ran from the current channel register of a
+scheduler engine (`sch_cur_q`) to the record registers of transmit queue
+0. The slack in the table is the worst over the endpoints of each unit. The
+run predates the current packer, whose datapath was rebuilt afterwards to
+50,458 cells alone.
 
 | D2D unit | Cells | Worst setup slack |
 | --- | --- | --- |
@@ -240,43 +260,57 @@ merged instances got 85% (D2D) and 71% (C2C) of a core.
 
 The mapping time goes mostly to a few large modules: about 4 minutes for
 each CRC24 beat module, 8 minutes for `azd_rx_lists` and 4 minutes for the
-request buffer of the completer. The timing step (`syn/timing.tcl`) takes a
-further 24 minutes for the D2D top and 7 GB.
+request buffer of the completer. The timing step (`syn/timing.tcl`) took a
+further 24 minutes and 7 GB for the D2D top with the earlier script, and 7
+minutes for the C2C top with the present one.
 
-`make synth SYN_TOP=azd_c2c_top` (RTL of commit c16b176) maps 874,251
-cells, 464 of them RAM macros, in 237,634 µm², and meets timing after
-synthesis at the slow corner: worst setup slack +311 ps, total negative
-slack 0 (2.78 ns, 834 ps port delays, before placement). The worst path runs
-from the candidate register of a scheduler engine (`sch_cand_q`) to the
+`make synth SYN_TOP=azd_c2c_top` (commit 84ca9ba, RTL as in bc196d0) maps
+875,006 cells, 464 of them RAM macros, in 237,722 µm², and passes. With
+3,661 reset tree buffers, the worst setup slack is +378 ps and the total
+negative slack 0 at the slow corner, recovery included. The worst recovery
+slack is +2,465 ps at the slow corner and the worst removal slack +38 ps at
+the fast corner. Every count of `check_setup` is 0. The worst path runs from
+the current channel register of a scheduler engine (`sch_cur_q`) to the
 record registers of transmit queue 0. The worst path into or out of an
-out-of-band clock, from `fc_rx_rst_n` into its synchronizer, keeps 1,916 ps
-of its one-period maximum delay. The cells per unit in the table below are those
-of the earlier run on commit 3ef4be4 (893,127 cells in all), and the slack is
-that of the run on c16b176.
+out-of-band clock, from `fc_rx_rst_n` into its synchronizer, keeps 1,914 ps
+of its one-period maximum delay. Without the reset tree the core reset
+synchronizer drove 54,608 loads through one inverter, and recovery failed
+by 29,360 ps. The cells per unit in the table below are those of the run on
+commit 3ef4be4 (893,127 cells in all), and the slacks those of the run on
+84ca9ba, setup over data pins and outputs and recovery over asynchronous
+pins, each the worse of the two corners.
 
-| C2C unit | Cells | Worst setup slack |
-| --- | --- | --- |
-| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +874 and +828 ps |
-| `u_tx_sched` | 85,343 | +784 ps |
-| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +311 and +311 ps |
-| `u_rx_commit` | 65,948 | +1554 ps |
-| `u_burst_pack` | 64,429 | +620 ps |
-| `u_lane_tx`, 8 lanes | 64,309 | +1951 ps |
-| `u_ctrl_stamp` | 61,887 | +1099 ps |
-| `u_lane_rx`, 8 lanes | 58,800 | +1666 ps |
-| `u_rx_parse` | 57,361 | +1388 ps |
-| `u_lane_map_tx` | 17,828 | +2413 ps |
-| `u_regs` | 13,065 | +910 ps |
-| `u_deskew` | 11,929 | +1951 ps |
-| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +591 ps |
-| total | 893,127 (874,251 on c16b176) | +311 ps |
+| C2C unit | Cells | Worst setup slack | Worst recovery slack |
+| --- | --- | --- | --- |
+| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +967 and +920 ps | +2494 and +2498 ps |
+| `u_tx_sched` | 85,343 | +788 ps | +2477 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +378 and +378 ps | +2498 and +2498 ps |
+| `u_rx_commit` | 65,948 | +1576 ps | +2498 ps |
+| `u_burst_pack` | 64,429 | +617 ps | +2465 ps |
+| `u_lane_tx`, 8 lanes | 64,309 | +1948 ps | +2465 ps |
+| `u_ctrl_stamp` | 61,887 | +1107 ps | +2469 ps |
+| `u_lane_rx`, 8 lanes | 58,800 | +1666 ps | +2465 ps |
+| `u_rx_parse` | 57,361 | +1363 ps | +2466 ps |
+| `u_lane_map_tx` | 17,828 | +2410 ps | +2471 ps |
+| `u_regs` | 13,065 | +937 ps | +2473 ps |
+| `u_deskew` | 11,929 | +1952 ps | +2498 ps |
+| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +590 ps | +2472 ps |
+| total | 893,127 (875,006 on 84ca9ba) | +378 ps | +2465 ps |
 
 ### Place and route
 
 `make pnr` takes each unit alone through the OpenROAD flow, from the same
-`syn/config.mk` and SDC as synthesis, to every net routed, no route DRC
-violation and no negative setup or hold slack at the slow (WC) and fast (BC)
-corners, at 360 MHz and 90 MHz for the out-of-band clocks. A unit above
+`syn/config.mk` and SDC as synthesis, at 360 MHz (2,777.77 ps) and 90 MHz
+(11,111.11 ps) for the out-of-band clocks. `syn/signoff.tcl` passes a unit
+when every net is routed, the router reports no DRC violation, no setup or
+hold slack is negative at the slow (WC) or fast (BC) corner, recovery and
+removal included, and OpenSTA's `check_setup` finds no unclocked register
+pin, unconstrained endpoint, port without a delay, generated clock without
+a source, combinational loop or register pin with two clocks, and every
+clock port has its clock. Each count is printed in `pnr_signoff.txt`, and a
+check that cannot run fails the unit. The reset of a unit is one of its
+ports with the core port delays, and the release of the core reset across
+units is timed in the synthesis of the tops. A unit above
 40,000 cells is laid out at a reduced size set by a parameter in
 `syn/config.mk`, or as its sub-units. A `PNR_UNITS` entry of the form
 `unit:size` selects such a configuration (for example `azd_fc:c2c`), and its
@@ -284,14 +318,17 @@ results go to the flow variant `pnr_size`. The lanes of both builds share one
 module, and so do the two transmit queues and the two reassembly slices, so
 each is laid out once. Cells exclude fill, decap and tap cells, and the area
 is the core area of the floorplan. Each row passed every check of
-`syn/signoff.tcl`.
+`syn/signoff.tcl` of its commit. The runs of commit c16b176 were constrained
+at 2,780 ps and predate the constraint coverage checks.
 
 | Unit | Parameters | Cells | Core area | WC setup | WC hold | BC setup | BC hold | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `azd_lane_tx`, every lane of both builds | `LANE` 0 | 8,592 | not recorded | +853 ps | +23 ps | +1716 ps | +24 ps | `make pnr PNR_UNITS=azd_lane_tx` (RTL before commit c16b176, commit not recorded) |
+| `azd_lane_tx`, every lane of both builds | `LANE` 0 | 7,622 | 2,500 µm² | +1211 ps | +42 ps | +1575 ps | +27 ps | `make pnr PNR_UNITS=azd_lane_tx` (commit c719251) |
 | `azd_lane_rx`, every lane of both builds | `LANE` 0 | 6,200 | 2,210 µm² | +1426 ps | +28 ps | +1749 ps | +25 ps | `make pnr PNR_UNITS=azd_lane_rx` (commit c16b176) |
 | `azd_retry_rx` | D2D | 6,570 | 1,990 µm² | +842 ps | +27 ps | +986 ps | +31 ps | `make pnr PNR_UNITS=azd_retry_rx` (commit c16b176, before the requester generation was added to the unit) |
-| `azd_link_mgr` | D2D, 16 lanes | 2,923 | 704 µm² | +1291 ps | +30 ps | +1647 ps | +27 ps | `make pnr PNR_UNITS=azd_link_mgr` (commit c16b176, before FAIL was reported as STATE down) |
+| `azd_link_mgr` | D2D, 16 lanes | 2,925 | 707 µm² | +1283 ps | +35 ps | +1645 ps | +28 ps | `make pnr PNR_UNITS=azd_link_mgr` (commit 631467d) |
+| `azd_oob_fc_tx` | C2C only | 843 | 281 µm² | +875 ps | +36 ps | +1107 ps | +5 ps | `make pnr PNR_UNITS=azd_oob_fc_tx` (commit 4a08035) |
+| `azd_oob_fc_rx` | C2C only | 1,174 | 448 µm² | +1759 ps | +3 ps | +1861 ps | +16 ps | `make pnr PNR_UNITS=azd_oob_fc_rx` (commit c719251, inputs timed for changes 50 to 1,600 ps after the received edge, which contains the present budget's 50 to 1,375 ps) |
 
 The units below have not been run through the flow yet. Their cells are
 those of the C2C synthesis (commit c16b176) where the unit is part of C2C,
@@ -300,8 +337,6 @@ and of the D2D synthesis (commit 3ef4be4) otherwise.
 | Unit | Parameters | Cells after synthesis | Run |
 | --- | --- | --- | --- |
 | `azd_fc` | D2D | 8,646 | `make pnr PNR_UNITS=azd_fc` |
-| `azd_oob_fc_rx` | C2C only | below 6,865 | `make pnr PNR_UNITS=azd_oob_fc_rx` |
-| `azd_oob_fc_tx` | C2C only | below 6,865 | `make pnr PNR_UNITS=azd_oob_fc_tx` |
 | `azd_regs` | D2D | 13,024 | `make pnr PNR_UNITS=azd_regs` |
 | `azd_deskew` | 8 lanes (16 lanes: 39,779 cells) | 10,379 and 8 deskew lanes of 147 | `make pnr PNR_UNITS=azd_deskew` |
 | `azd_lane_map_tx` | 16 lanes | 36,235 | `make pnr PNR_UNITS=azd_lane_map_tx` |
@@ -433,13 +468,28 @@ a weakness, with its reason.
   case with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
-- Place and route has passed for `azd_lane_tx`, `azd_lane_rx`, `azd_retry_rx`
-  and `azd_link_mgr` only, the last two on their RTL before this release's
-  changes to them. The
-  other units are listed as not run in the place and route tables, and
-  `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`, `azd_rx_lists` and the
-  AXI tunnel units have no configuration below 40,000 cells yet, because
-  their size is set by the 16-word beat, which no parameter reduces.
+- Place and route has passed on the present constraints for `azd_lane_tx`,
+  `azd_link_mgr`, `azd_oob_fc_tx` and `azd_oob_fc_rx` only. `azd_lane_rx` and
+  `azd_retry_rx` passed on commit c16b176, at 2,780 ps and before the
+  constraint coverage checks, `azd_retry_rx` also before this release's
+  changes to it. The other units are listed as not run in the place and
+  route tables, and `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`,
+  `azd_rx_lists` and the AXI tunnel units have no configuration below
+  40,000 cells yet, because their size is set by the 16-word beat, which no
+  parameter reduces.
+- The out-of-band pin budget allows only 50 ps of board skew. The receiver
+  samples each bit on the edge that launches the next one, so the
+  transmitter has to hold its data behind FC_CLK by the whole skew and
+  margin, and nothing in the design delays it. The layout of
+  `azd_oob_fc_tx` met a launch minimum of 125 ps with 5 ps of hold slack at
+  the fast corner, and only with its pins placed together and hold repaired
+  to a 20 ps margin. It missed 350 ps (the budget for a 250 ps skew) by 238
+  ps. The receiver keeps 3 ps of hold slack at the slow corner at its input
+  minimum of 50 ps.
+- The release of the core reset is timed at the tops with reset trees
+  built before placement, without wire, so the recovery and removal
+  figures of the tops leave out the wire delay of the placed trees. The
+  tops are not placed, and their hold is not checked.
 - The D2D top is not simulated at gate level because of its size
   (1,791,602 cells). The gate-level runs of the C2C top are described under
   Gate-level simulation.
