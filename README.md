@@ -189,50 +189,53 @@ removal slack and on any unclocked register pin, unconstrained endpoint,
 port without a delay or clock port without a clock, each counted by
 OpenSTA's `check_setup` and printed in `synth_timing.txt`.
 
-`make synth` of the D2D top (RTL of commit 3ef4be4) mapped 1,791,602 cells,
-580 of them RAM macros, in 392,817 µm², with a worst setup slack of +310 ps
-and a total negative slack of 0 at the slow corner. That run was timed at
-2,780 ps by the earlier timing script, which put a false path on every
-asynchronous pin and took the reset synchronizers out of the timing graph,
-so its figures leave out recovery, removal and every path from a reset
-synchronizer. The worst path ran from the current channel register of a
-scheduler engine (`sch_cur_q`) to the record registers of transmit queue
-0. The slack in the table is the worst over the endpoints of each unit. The
-run predates the current packer, whose datapath was rebuilt afterwards to
-50,458 cells alone.
+`make synth SYN_TOP=azd_d2d_top` (commit 4a08035, RTL as in bc196d0) maps
+1,550,750 cells, 584 of them RAM macros, in 362,983 µm², and passes. With
+5,179 reset tree buffers, the worst setup slack is +335 ps and the total
+negative slack 0 at the slow corner, recovery included. The worst recovery
+slack is +2,443 ps at the slow corner and the worst removal slack +116 ps
+at the fast corner. Every count of `check_setup` is 0. The worst path runs
+from the current channel register of a scheduler engine (`sch_cur_q`) to
+the record registers of transmit queue 0. The slacks in the table are the
+worst over the endpoints of each unit, setup over data pins and outputs and
+recovery over asynchronous pins, each the worse of the two corners. The
+cells per unit are those of an earlier run on commit 3ef4be4 (1,791,602
+cells in all), timed at 2,780 ps by the earlier script, which left out
+every path from a reset synchronizer. That run also predates the current
+packer, whose datapath was rebuilt afterwards to 50,458 cells alone.
 
-| D2D unit | Cells | Worst setup slack |
-| --- | --- | --- |
-| `u_msg_buf`, doorbell buffer | 245,111 | +652 ps |
-| `u_axi_cpl` | 172,830 | +1185 ps |
-| `u_lane_tx`, 16 lanes | 127,353 | +2066 ps |
-| `u_lane_rx`, 16 lanes | 118,192 | +1674 ps |
-| `u_rx_reasm0`, `u_rx_reasm1` | 118,180 and 118,073 | +1048 and +907 ps |
-| `u_axi_req` | 114,967 | +533 ps |
-| `u_tx_sched` | 86,049 | +764 ps |
-| `u_rsp_buf` | 85,629 | +829 ps |
-| `u_rsp_txq` | 71,979 | +533 ps |
-| `u_tx_queue0`, `u_tx_queue1` | 71,001 and 71,001 | +310 and +310 ps |
-| `u_burst_pack` | 63,934 | +628 ps |
-| `u_ctrl_stamp` | 62,823 | +1388 ps |
-| `u_rx_commit` | 61,660 | +1838 ps |
-| `u_rx_parse` | 57,791 | +1387 ps |
-| `u_deskew` | 39,779 | +1758 ps |
-| `u_retry_tx` | 37,022 | +1258 ps |
-| `u_lane_map_tx` | 36,235 | +1749 ps |
-| `u_regs` | 13,024 | +1092 ps |
-| `u_fc` | 8,646 | +1773 ps |
-| `u_retry_rx` | 5,480 | +2034 ps |
-| `u_link_mgr` | 4,127 | +1705 ps |
-| total, with the top and the doorbell unit's own logic | 1,791,602 | +310 ps |
+| D2D unit | Cells (3ef4be4) | Worst setup slack | Worst recovery slack |
+| --- | --- | --- | --- |
+| `u_msg`, doorbell unit with its buffer | 245,111 (buffer alone) | +1266 ps | +2477 ps |
+| `u_axi_cpl` | 172,830 | +1102 ps | +2477 ps |
+| `u_lane_tx`, 16 lanes | 127,353 | +2064 ps | +2443 ps |
+| `u_lane_rx`, 16 lanes | 118,192 | +1672 ps | +2443 ps |
+| `u_rx_reasm0`, `u_rx_reasm1` | 118,180 and 118,073 | +871 and +951 ps | +2476 and +2477 ps |
+| `u_axi_req` | 114,967 | +538 ps | +2457 ps |
+| `u_tx_sched` | 86,049 | +777 ps | +2457 ps |
+| `u_rsp_buf` | 85,629 | +660 ps | +2477 ps |
+| `u_rsp_txq` | 71,979 | +538 ps | +2477 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,001 and 71,001 | +335 and +335 ps | +2477 and +2477 ps |
+| `u_burst_pack` | 63,934 | +666 ps | +2443 ps |
+| `u_ctrl_stamp` | 62,823 | +1401 ps | +2443 ps |
+| `u_rx_commit` | 61,660 | +1836 ps | +2475 ps |
+| `u_rx_parse` | 57,791 | +1382 ps | +2443 ps |
+| `u_deskew` | 39,779 | +1787 ps | +2476 ps |
+| `u_retry_tx` | 37,022 | +1301 ps | +2447 ps |
+| `u_lane_map_tx` | 36,235 | +1782 ps | +2448 ps |
+| `u_regs` | 13,024 | +989 ps | +2450 ps |
+| `u_fc` | 8,646 | +1770 ps | +2457 ps |
+| `u_retry_rx` | 5,480 | +2056 ps | +2457 ps |
+| `u_link_mgr` | 4,127 | +1740 ps | +2448 ps |
+| top, its own logic | | +556 ps | |
+| total | 1,791,602 (1,550,750 on 4a08035) | +335 ps | +2443 ps |
 
-In that run the doorbell buffer (`u_msg_buf`) was 16 banks of 32 x 64 bits.
+In the run on 3ef4be4 the doorbell buffer (`u_msg_buf`) was 16 banks of 32 x 64 bits.
 Each bank was below the 4,096 bits from which the RAM wrapper uses a macro,
 so the buffer was built of flip-flops and took 14% of the cells and 8% of
 the area. It now holds its 512 messages in one RAM of 512 x 64 bits, four
 register-file macros, and takes 3,080 cells alone, the four macros
-included (`make synth SYN_TOP=azd_msg_rxbuf`). The top has not been
-synthesized since. In each reassembly slice, the live-value table of `azd_rx_lists`
+included (`make synth SYN_TOP=azd_msg_rxbuf`). In each reassembly slice, the live-value table of `azd_rx_lists`
 (2048 x 2 bits, three write ports and one read port) is 26,797 cells and
 3,755 µm² when synthesized alone, 59% of the cells of `azd_rx_lists` and 23%
 of the slice. It stays in flip-flops, because the wrapper's RAMs have one
