@@ -331,7 +331,7 @@ at 2,780 ps and predate the constraint coverage checks.
 | `azd_retry_rx` | D2D | 6,570 | 1,990 µm² | +842 ps | +27 ps | +986 ps | +31 ps | `make pnr PNR_UNITS=azd_retry_rx` (commit c16b176, before the requester generation was added to the unit) |
 | `azd_link_mgr` | D2D, 16 lanes | 2,925 | 707 µm² | +1283 ps | +35 ps | +1645 ps | +28 ps | `make pnr PNR_UNITS=azd_link_mgr` (commit 631467d) |
 | `azd_oob_fc_tx` | C2C only | 843 | 281 µm² | +875 ps | +36 ps | +1107 ps | +5 ps | `make pnr PNR_UNITS=azd_oob_fc_tx` (commit 4a08035) |
-| `azd_oob_fc_rx` | C2C only | 1,174 | 448 µm² | +1759 ps | +3 ps | +1861 ps | +16 ps | `make pnr PNR_UNITS=azd_oob_fc_rx` (commit c719251, inputs timed for changes 50 to 1,600 ps after the received edge, which contains the present budget's 50 to 1,375 ps) |
+| `azd_oob_fc_rx` | C2C only | 1,174 | 448 µm² | +1759 ps | +3 ps | +1861 ps | +16 ps | `make pnr PNR_UNITS=azd_oob_fc_rx` (commit d253d2d) |
 
 The units below have not been run through the flow yet. Their cells are
 those of the C2C synthesis (commit c16b176) where the unit is part of C2C,
