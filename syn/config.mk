@@ -52,11 +52,9 @@ endif
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
 # The out-of-band transmitter must hold FC_DATA and FC_SYNC behind the
-# forwarded FC_CLK at its pins, so those pins and fc_clk are placed together
-# as they are at the pads, and hold is repaired to a margin of 20 ps for the
-# routes of both to change after detailed routing. Placed apart, the route
-# of FC_CLK alone took 68 ps more than the clock of the launch flip-flops,
-# and a margin of 60 ps used up the hold buffer limit on other paths.
+# forwarded FC_CLK at its pins. Those pins and fc_clk are placed together,
+# as they are at the pads, and hold is repaired to a 20 ps margin, because
+# detailed routing changes the delays of both routes.
 ifeq ($(DESIGN_NAME),azd_oob_fc_tx)
 export IO_CONSTRAINTS = $(SYN_DIR)/oob_fc_tx_pins.tcl
 export HOLD_SLACK_MARGIN = 20

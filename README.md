@@ -484,11 +484,11 @@ a weakness, with its reason.
   samples each bit on the edge that launches the next one, so the
   transmitter has to hold its data behind FC_CLK by the whole skew and
   margin, and nothing in the design delays it. The layout of
-  `azd_oob_fc_tx` met a launch minimum of 125 ps with 5 ps of hold slack at
-  the fast corner, and only with its pins placed together and hold repaired
-  to a 20 ps margin. It missed 350 ps (the budget for a 250 ps skew) by 238
-  ps. The receiver keeps 3 ps of hold slack at the slow corner at its input
-  minimum of 50 ps.
+  `azd_oob_fc_tx` meets its launch minimum of 125 ps with 5 ps of hold slack
+  at the fast corner, with its pins placed together and hold repaired to a
+  20 ps margin, and does not meet the 350 ps that a board skew of 250 ps
+  would need. The receiver keeps 3 ps of hold slack at the slow corner at
+  its input minimum of 50 ps.
 - The release of the core reset is timed at the tops with reset trees
   built before placement, without wire, so the recovery and removal
   figures of the tops leave out the wire delay of the placed trees. The
