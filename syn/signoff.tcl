@@ -1,5 +1,7 @@
 # routed-design checks: every net routed, no route DRC, setup and hold met
-# at the slow and fast corners; the verdict is the last line of the report
+# at the slow and fast corners, every register clocked, every endpoint
+# constrained and every clock port clocked; the verdict is the last line of
+# the report
 set report $::env(REPORTS_DIR)/pnr_signoff.txt
 file delete $report
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -47,6 +49,12 @@ foreach corner {WC BC} {
     $corner $setup $hold]
   if {$setup < 0 || $hold < 0} { set pass 0 }
 }
+
+# constraint coverage
+source [file join [file dirname [file normalize [info script]]] checks.tcl]
+lassign [constraint_checks $::env(REPORTS_DIR)/pnr_checks.txt] check_lines check_pass
+lappend lines {*}$check_lines
+if {!$check_pass} { set pass 0 }
 
 # size without fill, decap and tap cells
 set cells 0
