@@ -64,7 +64,15 @@ module azd_phy_model
   localparam int EditCrc32 = 6;
   localparam int EditDrop = 7;
   localparam int EditRepeat = 8;
-  localparam int EditKinds = 9;
+  localparam int EditBlockFraming = 9;
+  localparam int EditKinds = 10;
+
+  // blocks that EditBlockFraming picks by kind; its value is twice the kind, plus 1 for framing 11
+  localparam int BlockSync = 0;
+  localparam int BlockScrambler = 1;
+  localparam int BlockDiag = 2;
+  localparam int BlockPayload = 3;
+  localparam int BlockKinds = 4;
 
   typedef struct {
     int  kind;
@@ -76,6 +84,43 @@ module azd_phy_model
 
   bit track;
   bit debug;
+  longint unsigned cycles;
+
+  // each block given framing 00 or 11 by EditBlockFraming, and the cycle in which its framing bits
+  // left for rx_data
+  typedef struct {
+    int lane;
+    int kind;
+    int position;
+    longint unsigned metaframe;
+    bit [63:0] payload;
+    longint unsigned out_cycle;
+  } framing_hit_t;
+  framing_hit_t framing_hits[$];
+
+  // one control word of the stream rewritten with its CRC24 repaired, so that only its form is wrong
+  // for the beat around it: a burst word made an idle word (its data then follows an idle word), or an
+  // idle word after the second burst word of a beat made a burst word of beat_edit_channel. Needs
+  // tracked lanes without skew and a receiver on the full map of the build.
+  localparam int BeatEditNone = 0;
+  localparam int BeatEditBurstToIdle = 1;
+  localparam int BeatEditThirdBurst = 2;
+  typedef struct {
+    int mode;
+    int lane;
+    int position;
+    int bursts_before;
+    bit [63:0] original;
+    bit [63:0] rewritten;
+    longint unsigned cycle;
+  } beat_edit_t;
+  int beat_edit_mode;
+  int beat_edit_channel;
+  beat_edit_t beat_edits_done[$];
+  int beat_bursts;
+  int beat_row_position;
+  longint unsigned beat_row_cycle;
+  bit beat_row_valid;
   bit damage[LANES];
   int damage_bit;
 
@@ -171,6 +216,13 @@ module azd_phy_model
     end
     track = 0;
     debug = 0;
+    cycles = 0;
+    beat_edit_mode = BeatEditNone;
+    beat_edit_channel = 0;
+    beat_bursts = 0;
+    beat_row_position = -1;
+    beat_row_cycle = 0;
+    beat_row_valid = 0;
     damage_bit = 0;
     for (int k = 0; k < EditKinds; k++) edits_applied[k] = 0;
     for (int l = 0; l < LANES; l++) begin
@@ -364,6 +416,31 @@ module azd_phy_model
     end
   endfunction
 
+  function automatic void beat_edit(int mode, int channel);
+    beat_edit_mode = mode;
+    beat_edit_channel = channel;
+  endfunction
+
+  function automatic void framing_hit(int index, output int lane, output int kind, output int position,
+                                      output bit [63:0] payload, output longint unsigned out_cycle);
+    lane = framing_hits[index].lane;
+    kind = framing_hits[index].kind;
+    position = framing_hits[index].position;
+    payload = framing_hits[index].payload;
+    out_cycle = framing_hits[index].out_cycle;
+  endfunction
+
+  function automatic void beat_edit_done(int index, output int lane, output int position, output int bursts_before,
+                                         output bit [63:0] original, output bit [63:0] rewritten,
+                                         output longint unsigned at);
+    lane = beat_edits_done[index].lane;
+    position = beat_edits_done[index].position;
+    bursts_before = beat_edits_done[index].bursts_before;
+    original = beat_edits_done[index].original;
+    rewritten = beat_edits_done[index].rewritten;
+    at = beat_edits_done[index].cycle;
+  endfunction
+
   function automatic int edits_pending();
     int total = 0;
     for (int l = 0; l < LANES; l++) total += edits[l].size();
@@ -493,6 +570,21 @@ module azd_phy_model
     end
   endfunction
 
+  // framing of the newest block in the delay line set to 00 or 11; its framing bits leave with the
+  // output word that holds bit 64, a whole number of 64-bit words later
+  function automatic void damage_newest_framing(int lane, int kind, bit ones, bit [63:0] payload);
+    framing_hit_t hit;
+    delay_buf[lane][AZD_FRM_HI:AZD_FRM_LO] = ones ? 2'b11 : 2'b00;
+    hit.lane = lane;
+    hit.kind = kind;
+    hit.position = rt_position[lane];
+    hit.metaframe = rt_metaframes[lane];
+    hit.payload = payload;
+    hit.out_cycle = cycles + longint'((delay_count[lane] - AZD_FRM_LO + 63) / 64) - 1;
+    framing_hits.push_back(hit);
+    flips[lane]++;
+  endfunction
+
   // a block leaves the retimer: position, scrambler and CRC32 are followed so that edits can change
   // the descrambled stream and send it scrambled again with the keystream of the slot it lands in
   function automatic void emit_block(int lane, bit [66:0] block, bit [63:0] plain, bit scrambled);
@@ -563,6 +655,52 @@ module azd_phy_model
     if (debug) $display("%s: row %0d replaced by row %0d on every lane", NAME, gap_position, gap_position + 1);
   endfunction
 
+  // the beat around each payload word: lane 0 opens a row, and a row at an even payload position opens
+  // a beat of two rows at 8 lanes; a lane whose row is not lane 0's of this cycle closes the beat unseen
+  function automatic void beat_word(int lane, bit control, ref bit [63:0] plain);
+    beat_edit_t done;
+    bit [2:0] kind;
+    bit pick;
+    if (lane == 0) begin
+      if (LANES == AZD_BEAT_WORDS || (rt_position[0] - AZD_MF_POS_SKIP - 1) % 2 == 0 || !beat_row_valid ||
+          rt_position[0] != beat_row_position + 1)
+        beat_bursts = 0;
+      beat_row_valid = 1;
+      beat_row_position = rt_position[0];
+      beat_row_cycle = cycles;
+    end else if (!beat_row_valid || beat_row_cycle != cycles || rt_position[lane] != beat_row_position) begin
+      beat_row_valid = 0;
+      return;
+    end
+    if (!control) return;
+    kind = plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO];
+    pick = 0;
+    if (beat_edit_mode == BeatEditBurstToIdle && kind inside {AZD_CW_BURST, AZD_CW_BURST_SOP}) pick = 1;
+    if (beat_edit_mode == BeatEditThirdBurst && kind == AZD_CW_IDLE && beat_bursts == 2) pick = 1;
+    if (pick) begin
+      done.mode = beat_edit_mode;
+      done.lane = lane;
+      done.position = rt_position[lane];
+      done.bursts_before = beat_bursts;
+      done.original = plain;
+      done.cycle = cycles;
+      if (beat_edit_mode == BeatEditBurstToIdle) begin
+        plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO] = AZD_CW_IDLE;
+        plain[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO] = '0;
+      end else begin
+        plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO] = AZD_CW_BURST;
+        plain[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] = 8'(beat_edit_channel);
+      end
+      plain[AZD_CW_CRC_HI:AZD_CW_CRC_LO] ^= crc24_word(24'd0, {plain[63:24] ^ done.original[63:24], 24'd0});
+      done.rewritten = plain;
+      beat_edits_done.push_back(done);
+      beat_edit_mode = BeatEditNone;
+      flips[lane]++;
+      kind = plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO];
+    end
+    if (kind inside {AZD_CW_BURST, AZD_CW_BURST_SOP}) beat_bursts++;
+  endfunction
+
   function automatic void edit_block(int lane, bit [66:0] block);
     bit [63:0] raw;
     bit [63:0] plain;
@@ -629,6 +767,13 @@ module azd_phy_model
             rt_position[lane] >= edit.position;
         EditScrambler: match = framing && rt_position[lane] == 1;
         EditCrc32: match = diag;
+        EditBlockFraming:
+        case (edit.value / 2)
+          BlockSync: match = framing && raw == AZD_SYNC_WORD;
+          BlockScrambler: match = framing && rt_position[lane] == AZD_MF_POS_SCRAM;
+          BlockDiag: match = diag;
+          default: match = scrambled && !diag && rt_position[lane] >= edit.position;
+        endcase
         default: match = 0;
       endcase
       if (match) found = i;
@@ -652,6 +797,7 @@ module azd_phy_model
       raw = scramble_word(plain, rt_out_state[lane]);
       block[63:0] = block[66] ? ~raw : raw;
       push_delay(lane, block, 67);
+      if (edit.kind == EditBlockFraming) damage_newest_framing(lane, BlockDiag, edit.value[0], plain);
       if (edit.kind == EditSkipInsert) begin
         push_delay(lane, {1'b0, AZD_FRM_CTRL, AZD_SKIP_WORD}, 67);
         rt_inserted[lane]++;
@@ -666,6 +812,10 @@ module azd_phy_model
         rt_inserted[lane]++;
       end
       EditSkipDelete: rt_deleted[lane]++;
+      EditBlockFraming: begin
+        emit_block(lane, block, plain, scrambled);
+        damage_newest_framing(lane, edit.value / 2, edit.value[0], plain);
+      end
       EditFraming: begin
         block[65:64] = edit.value[0] ? 2'b11 : 2'b00;
         emit_block(lane, block, plain, scrambled);
@@ -719,6 +869,7 @@ module azd_phy_model
           end
           if (plain[AZD_CW_LTYPE_HI:AZD_CW_LTYPE_LO] == link_damage_stop) link_damage[lane] = 0;
         end
+        if (scrambled && !diag) beat_word(lane, block[65:64] == AZD_FRM_CTRL, plain);
         emit_block(lane, block, plain, scrambled);
       end
     endcase
@@ -752,6 +903,7 @@ module azd_phy_model
 
   always @(posedge clk) begin
     bit [63:0] word;
+    cycles++;
     for (int l = 0; l < lane_count_var; l++) begin
       word = tx_data[l*64+:64];
       if (rt_enable[l]) retime(l, word);
