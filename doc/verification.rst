@@ -18,8 +18,12 @@ models:
   burst bit errors, errors aimed at a chosen word and bit, stuck lanes, loss
   of lock, bit and block slips, skip insertion and deletion at any metaframe
   position, and edits of the descrambled stream (whole rows dropped or
-  repeated, framing bits 00 and 11, unknown control forms, a flipped
-  inversion bit, damaged scrambler-state words and diagnostic CRC32 errors).
+  repeated, framing bits 00 and 11 on a data word or on a chosen kind of
+  block, unknown control forms, a flipped inversion bit, damaged
+  scrambler-state words and diagnostic CRC32 errors). It can also rewrite one
+  control word of the stream with its CRC24 repaired, a burst word into an
+  idle word or an idle word after the second burst word of a beat into a
+  third burst word, so that only the form of the beat is wrong.
   A single bit flip can also be aimed at a data word chosen by its content
   before it reaches the model, at the next burst or idle word of a lane, or
   at the next burst or idle word with the reset-calendar bit set;
@@ -312,6 +316,21 @@ top_fence_link_damage    requests wait in both channel 64        no fenced reque
                          or the IDLE words and the first
                          REPLAY_START while new requests are
                          accepted (+damage=2)
+top_cpl_held_fence       the far memory holds AWREADY, WREADY    all six end with SLVERR, the memory
+                         and ARREADY low while six requests of   takes none of them and no byte of
+                         1 to 4 beats wait at its completer,     them after the exchange, each
+                         the first presented on m_axi; 200       executes at most once, AXI4
+                         cycles later nine lanes into the        stability holds on m_axi, new
+                         requester side stick, 300 cycles after  requests are exact. The exchange
+                         its LINK_FAIL they return, and the      has completed by the far side's
+                         memory takes requests 500 cycles after  first acknowledge past the first
+                         the exchange (or 4000 cycles after      replayed beat
+                         both sides are up if it has not
+                         completed), six seeds
+top_cpl_held_reset       as top_cpl_held_fence, with the         as top_cpl_held_fence, without the
+                         requester side's core reset for 300     SLVERR responses, which the reset
+                         cycles in place of the failure, two     removes
+                         seeds
 top_msg_order            doorbells both ways, random             every message once and in order
                          ``db_rx_ready``, channel 66 at XOFF
 top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle
@@ -386,6 +405,20 @@ top_framing_errors       phases of framing bits 00 and 11,       FRAMING, UNKNOW
                          reserved EOP_Format with a good CRC24,  equal to the blocks injected, a
                          and the inversion bit flipped on data   replay per phase, CRC32 as
                          and control words                       predicted
+top_framing_count_all    framing bits 00 or 11 on one sync,      FRAMING rises by one per event,
+                         scrambler-state, diagnostic or payload  also for two lanes whose damaged
+                         block of one lane of the receive map,   blocks reach the receiver in one
+                         both values, both directions, then the  cycle, no lock loss, degrade or
+                         same kinds on two lanes in one row, and retrain, no loss
+                         in D2D on every kind of block of the
+                         block-locked lanes outside the 8-lane
+                         map after a degrade, both builds
+top_beat_error_count     a control word rewritten with a         exactly one receive error counter
+                         matching CRC24: in C2C a burst word     rises by one per event, in D2D a
+                         made an idle word, so its data follows  replay and no loss or duplicate, in
+                         an idle word, and in both builds an     C2C every differing packet flagged
+                         idle word after the second burst word
+                         of a beat made a third burst word
 top_scrambler_bad        two damaged scrambler-state words then  no flag after two, SCRAM_BAD 1,
                          a good one, then three in a row         DEGRADE 1 and a healthy lane
                                                                  after three

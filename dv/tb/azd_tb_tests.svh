@@ -916,7 +916,7 @@ initial begin
       ) || selected(
           "top_ack_window"
       ) || axi_test_selected() || fault_selected() || counters_selected() ||
-          review_selected() || fence_test_selected()))
+          review_selected() || fence_test_selected() || repair_b_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
@@ -994,3 +994,4 @@ end
 
 `include "azd_tb_tests_axi.svh"
 `include "azd_tb_tests_fence.svh"
+`include "azd_tb_tests_repair_b.svh"

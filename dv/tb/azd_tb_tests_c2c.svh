@@ -908,7 +908,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
           selected("top_c2c_errors") || selected("top_c2c_channel_repeat") ||
           selected("top_c2c_oob_faults") || selected("top_c2c_reset_domains") ||
           selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail") ||
-          selected("top_c2c_fc_loop")))
+          selected("top_c2c_fc_loop") || selected("top_framing_count_all") || selected("top_beat_error_count")))
       fail_now($sformatf("unknown test %s for the C2C build", test_name));
   end
 
