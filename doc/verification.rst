@@ -325,8 +325,9 @@ top_cpl_held_fence       the far memory holds AWREADY, WREADY    all six end wit
                          its LINK_FAIL they return, and the      has completed by the far side's
                          memory takes requests 500 cycles after  first acknowledge past the first
                          the exchange (or 4000 cycles after      replayed beat
-                         both sides are up if it has not
-                         completed), six seeds
+                         both sides are up, or 20000 after the
+                         return, if it has not completed), six
+                         seeds
 top_cpl_held_reset       as top_cpl_held_fence, with the         as top_cpl_held_fence, without the
                          requester side's core reset for 300     SLVERR responses, which the reset
                          cycles in place of the failure, two     removes

@@ -70,13 +70,15 @@ endfunction
 
 // the memory of side b takes nothing while six requests of side a wait on m_axi and behind it. Side a
 // fails 200 cycles after b presents the first (nine lanes into it stick, so it enters FAIL, or its core is
-// reset) and returns 300 cycles later. The memory takes requests again 500 cycles
-// after the exchange has completed, or, if it has not completed by then, 4000 cycles after both sides
-// are up. No request of the old generation or epoch is issued and no byte of one is written after the
-// exchange, each executes at most once, AXI4 stability holds on m_axi, and new requests work.
+// reset) and returns 300 cycles later. The memory takes requests again 500 cycles after the exchange has
+// completed, or, if it has not completed by then, 4000 cycles after both sides are up or 20000 cycles
+// after the return, so that an exchange that waits for the memory is not held up. No request of the old
+// generation or epoch is issued and no byte of one is written after the exchange, each executes at most
+// once, AXI4 stability holds on m_axi, and new requests work.
 localparam int HeldRequests = 6;
 localparam int HeldAfterExchange = 500;
 localparam int HeldFallback = 4000;
+localparam int HeldReturnLimit = 20000;
 
 task automatic test_cpl_held(bit reset);
   azd_axi_txn old[HeldRequests];
@@ -204,7 +206,7 @@ task automatic test_cpl_held(bit reset);
   forever begin
     if (held_ack_at != '1 && cycle >= held_ack_at + HeldAfterExchange) break;
     if (up_at != '1 && cycle >= up_at + HeldFallback) break;
-    if (cycle - return_at > 120 * mf_len + 40000) break;
+    if (cycle - return_at > HeldReturnLimit) break;
     if (up_at == '1) begin
       reg_read(0, AZD_REG_LINK_STATUS, status_a);
       reg_read(1, AZD_REG_LINK_STATUS, status_b);
@@ -216,7 +218,6 @@ task automatic test_cpl_held(bit reset);
   side_b.axi_slave.ready_permille = 1000;
   $display("both sides up at cycle %0d, REPLAY_START of side a at cycles %p, side b acknowledged %0d past it at cycle %0d, the memory takes requests from cycle %0d",
            up_at, held_starts, held_ack_value, held_ack_at, ready_at);
-  if (up_at == '1) fail_now("the link never came up again");
   wait_link_up(0, 120 * mf_len + 40000);
   wait_link_up(1, 120 * mf_len + 40000);
   start = cycle;
