@@ -917,7 +917,7 @@ initial begin
           "top_ack_window"
       ) || axi_test_selected() || fault_selected() || counters_selected() ||
           review_selected() || fence_test_selected() || recovery_selected() ||
-          cpl_test_selected() || settings_selected()))
+          cpl_test_selected() || settings_selected() || repair_b_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 
@@ -996,3 +996,4 @@ end
 `include "azd_tb_tests_axi.svh"
 `include "azd_tb_tests_fence.svh"
 `include "azd_tb_tests_cpl.svh"
+`include "azd_tb_tests_repair_b.svh"
