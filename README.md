@@ -387,7 +387,9 @@ top-level test with its data checked.
 ## Known issues
 
 Each line is a feature not yet built, a missed target, a test that fails or
-a weakness, with its reason.
+a weakness, with its reason. A failing test is listed for the one failure
+named in its test list line, and any other failure of its run fails
+`make test`.
 
 - `top_epoch_wrap` fails: once the epoch of side a is 1 again after eight
   resets of that side, its requester takes a write response of an earlier
@@ -396,7 +398,9 @@ a weakness, with its reason.
   generation are three bits each, and the path by which that response
   survived the eight resets has not been traced.
 - `top_fault_mix_1` fails on the present tree: side a's FRAMING counter
-  reads 0 where the test injected framing faults (cycle 22730). It passed on
+  reads 0 where the test injected framing faults (cycle 22730). The check is
+  a non-fatal error, and the drain, the scoreboard, the tunnel check,
+  POOL_GUARD and the packet counters that follow it pass. It passed on
   the tree before the acknowledge-window change and the last testbench
   merges, and the cause has not been traced, so a fault in the design is not
   ruled out.
