@@ -91,8 +91,10 @@ lane_tx        framing, scrambler against the worked keystream, disparity
 lane_rx        block lock from every bit offset, unlock at 16 invalid headers in
                64 and not at 15, metaframe lock and loss, bad scrambler state
                after three mismatches and not after one corrupted state word,
-               skips added and dropped, and a bit error that turns an idle word
-               into the skip type code
+               skips added and dropped, a bit error that turns an idle word
+               into the skip type code, and FRAMING events for framing bits
+               00 and 11 on every kind of block of a locked lane, none for a
+               skip block damaged in its framing bits alone or before lock
 deskew         random skew 0 to 32 per lane, exactly 32, both maps, alignment
                loss
 lane_map_tx    both maps, beat enable pattern, lanes outside the map
@@ -102,7 +104,8 @@ parse          decode of every control form, unknown forms, CRC24 failures at
                every position, calendar and acknowledge extraction, a
                numbered beat sent after the link drops, a peer reset in each
                build, and in C2C the packets cut by the link drop and the
-               flag on the next packet of every channel
+               flag on the next packet of every channel, and one count per
+               taken beat with a word out of place
 tx_sched       burst sizes for every packet length 1 to 2048 with and without
                BurstMin, the 513-byte split, DRR fairness, the XOFF bound
 pack           BurstShort spacing, idle padding, three bursts closed in one
@@ -117,12 +120,14 @@ reasm          interleaved bursts of many channels, stalled channels, row
 fc             chunk order, reset-calendar loss, calendar age, thresholds and
                share limit
 oob_fc         CRC4 against the worked examples, FC_SYNC loss, reset of each
-               domain alone
+               domain alone, and a receive-domain reset of 800 ps between core
+               clock edges with no ``fc_rx_clk`` edge near it
 link_mgr       bring-up, epoch adoption, peer reset detection, degrade with the
                freeze, retrain
 regs           every register's reset value and access type, PSLVERR cases,
-               every counter of both builds saturating at all ones, a clearing
-               write with 0 to 3 events in its own cycle (also at all ones),
+               every counter of both builds saturating at all ones, FRAMING
+               adding up to 16 blocks in a cycle, a clearing write with 0 to 3
+               events in its own cycle (also at all ones),
                W1C, an interrupt source firing in the cycle of its W1C write,
                ``irq``
 proto_rxbuf    every word and end flag of one channel against the sent stream,
@@ -370,6 +375,16 @@ top_c2c_rate_64          all channels, 64-byte packets           85% of the 8-la
 top_c2c_oob_faults       CRC4 errors, FC_SYNC removed for a      XOFF held until a good round, no
                          round and the far ``fc_clk`` domain     overflow, no loss
                          reset, with sinks stalled
+top_c2c_framing_count    as top_framing_count, without the       as top_framing_count, lost packets
+                         degrade                                 followed by flagged ones
+top_c2c_place_count      the beat faults of top_place_count and  UNKNOWN 1 per fault, CRC24 and
+                         top_place_at_end, twice each way        FRAMING zero, every packet that
+                                                                 differs flagged, lost packets
+                                                                 followed by flagged ones
+top_c2c_fc_rx_pulse      ``fc_rx_rst_n`` low for 800 ps from     OOB_CRC4 1, every channel XOFF
+                         200 ps after a core clock edge with no  until a good round that started
+                         ``fc_rx_clk`` edge near it, twice on    after the reset reaches the core,
+                         each side                               then that round's states
 top_c2c_lane_fail        a lane sticks mid-traffic and later     LINK_FAIL, its interrupt and
                          recovers                                counters, lost packets followed
                                                                  by flagged ones
@@ -386,6 +401,20 @@ top_framing_errors       phases of framing bits 00 and 11,       FRAMING, UNKNOW
                          reserved EOP_Format with a good CRC24,  equal to the blocks injected, a
                          and the inversion bit flipped on data   replay per phase, CRC32 as
                          and control words                       predicted
+top_framing_count        framing bits 00 or 11 on sync,          FRAMING equal to the blocks
+                         scrambler-state, diagnostic and         damaged on the receiving side and
+                         payload words of one lane and of up to  zero on the other, none for the
+                         16 lanes in one row, on a skip word,    skip word, no lock lost
+                         and after a degrade on lanes outside
+                         the 8-lane map
+top_place_count          a word of a beat turned into another    UNKNOWN 1 per fault, CRC24,
+                         kind with a matching CRC24: an idle     FRAMING and SEQ_GAP zero, a
+                         word after the second burst word into   replay, no retrain, no loss
+                         a burst word, a burst word followed by
+                         data into an idle word, twice each way
+top_place_at_end         a burst word that ends its beat, with   as top_place_count
+                         data at the start of the next, turned
+                         into an idle word, twice each way
 top_scrambler_bad        two damaged scrambler-state words then  no flag after two, SCRAM_BAD 1,
                          a good one, then three in a row         DEGRADE 1 and a healthy lane
                                                                  after three

@@ -64,7 +64,9 @@ module azd_phy_model
   localparam int EditCrc32 = 6;
   localparam int EditDrop = 7;
   localparam int EditRepeat = 8;
-  localparam int EditKinds = 9;
+  // framing bits of whatever block is at the position set to 00 (value 0) or 11 (value 1)
+  localparam int EditHeader = 9;
+  localparam int EditKinds = 10;
 
   typedef struct {
     int  kind;
@@ -105,6 +107,18 @@ module azd_phy_model
   bit rt_state_known[LANES];
   bit [31:0] rt_crc32[LANES];
   bit rt_dirty[LANES];
+
+  // beat faults: a burst or idle word of the newest rows turned into the other kind with its CRC24
+  // repaired, so that only its place is wrong; word i of a row is on lane i, so the map must hold
+  // every lane
+  localparam int BeatFaultNone = 0;
+  localparam int BeatFaultThirdBurst = 1;
+  localparam int BeatFaultIdleData = 2;
+  localparam int BeatFaultIdleAtEnd = 3;
+  int beat_fault_kind;
+  bit beat_fault_numbered;
+  int beat_faults_applied;
+  int beat_fault_position;
 
   // edited unknown forms on their way through the delay line, and those that have left it
   typedef struct {
@@ -162,6 +176,10 @@ module azd_phy_model
     gap_armed = 0;
     gaps_applied = 0;
     gap_position = -1;
+    beat_fault_kind = BeatFaultNone;
+    beat_fault_numbered = 0;
+    beat_faults_applied = 0;
+    beat_fault_position = -1;
     for (int l = 0; l < LANES; l++) begin
       push_count[l] = 0;
       for (int r = 0; r < GapRows; r++) begin
@@ -563,6 +581,126 @@ module azd_phy_model
     if (debug) $display("%s: row %0d replaced by row %0d on every lane", NAME, gap_position, gap_position + 1);
   endfunction
 
+  // arm one beat fault: ThirdBurst turns the first idle word after the second burst word of a row
+  // into a burst word, IdleData turns a burst word followed by data in its row into an idle word,
+  // and IdleAtEnd does so to a burst word that ends a beat when the next row starts with data. Beats
+  // are rows of 16 words or pairs of rows of 8 words. In a numbered beat the idle word takes the
+  // sequence field of an idle word of its row, so that only a row holding one is used. At 16 lanes
+  // IdleAtEnd also needs the row before to end in an idle word, so that no burst of the receiver
+  // waits on the edited word to close.
+  function automatic void beat_fault(int kind, bit numbered);
+    beat_fault_kind = kind;
+    beat_fault_numbered = numbered;
+  endfunction
+
+  function automatic bit row_word_kind(int lane, int row, bit [2:0] kind);
+    return row_block[lane][row][65:64] == AZD_FRM_CTRL &&
+        row_plain[lane][row][AZD_CW_KIND_HI:AZD_CW_KIND_LO] == kind;
+  endfunction
+
+  function automatic bit row_burst(int lane, int row);
+    return row_block[lane][row][65:64] == AZD_FRM_CTRL &&
+        row_plain[lane][row][AZD_CW_KIND_HI-:2] == 2'b11;
+  endfunction
+
+  function automatic bit row_data(int lane, int row);
+    return row_block[lane][row][65:64] == AZD_FRM_DATA;
+  endfunction
+
+  // a word of a row still in the delay line replaced, with its CRC24 repaired and the lane's CRC32
+  // followed, so that the diagnostic word closes what is sent
+  function automatic void rewrite_row_word(int lane, int row, bit [63:0] changed);
+    bit [57:0] state;
+    bit [63:0] raw;
+    bit inverted;
+    changed[23:0] ^= crc24_word(24'd0, {changed[63:24] ^ row_plain[lane][row][63:24], 24'd0});
+    state = row_state[lane][row];
+    raw = scramble_word(changed, state);
+    inverted = row_block[lane][row][66];
+    row_block[lane][row] = {inverted, row_block[lane][row][65:64], inverted ? ~raw : raw};
+    delay_buf[lane][67*(row+1)-1-:67] = row_block[lane][row];
+    row_plain[lane][row] = changed;
+    rt_crc32[lane] = row_crc32[lane][row];
+    for (int r = row; r >= 0; r--) rt_crc32[lane] = crc32_word(rt_crc32[lane], row_plain[lane][r]);
+    rt_dirty[lane] = 1;
+  endfunction
+
+  function automatic void try_beat_fault();
+    int beat_rows;
+    int rows;
+    int row;
+    int lane;
+    int target;
+    int bursts;
+    int seq_lane;
+    bit ends_beat;
+    bit [63:0] changed;
+    // a beat is the newest row at 16 lanes and the newest two rows at 8, whose first one sits at
+    // an odd metaframe position
+    beat_rows = LANES == 16 ? 1 : 2;
+    rows = beat_fault_kind != BeatFaultIdleAtEnd ? beat_rows : LANES == 16 ? 3 : 2;
+    for (int l = 0; l < LANES; l++) begin
+      if (!rt_enable[l] || !rt_locked[l] || skew_blocks[l] != 0) return;
+      for (int r = 0; r < rows; r++)
+      if (row_push[l][r] != push_count[l] - longint'(r) ||
+          row_position[l][r] != row_position[0][0] - r || row_position[l][r] < 3)
+        return;
+    end
+    target = -1;
+    row = 0;
+    case (beat_fault_kind)
+      BeatFaultThirdBurst: begin
+        if (beat_rows == 2 && row_position[0][1] % 2 == 0) return;
+        bursts = 0;
+        for (int w = 0; w < AZD_BEAT_WORDS && target < 0; w++) begin
+          lane = w % LANES;
+          row  = beat_rows - 1 - w / LANES;
+          if (row_burst(lane, row)) bursts++;
+          else if (bursts == 2 && row_word_kind(lane, row, AZD_CW_IDLE)) target = lane;
+        end
+        if (target < 0) return;
+        changed = row_plain[target][row];
+        changed[AZD_CW_KIND_HI:AZD_CW_KIND_LO] = AZD_CW_BURST;
+        changed[AZD_CW_CHAN_HI:AZD_CW_CHAN_LO] = 8'($urandom_range(AZD_PKT_CHANNELS - 1));
+        rewrite_row_word(target, row, changed);
+      end
+      BeatFaultIdleData, BeatFaultIdleAtEnd: begin
+        if (beat_fault_kind == BeatFaultIdleData) begin
+          if (beat_rows == 2 && row_position[0][1] % 2 == 0) return;
+          for (int w = 0; w < AZD_BEAT_WORDS - 1 && target < 0; w++) begin
+            lane = w % LANES;
+            row  = beat_rows - 1 - w / LANES;
+            if (row_burst(lane, row) &&
+                row_data((w + 1) % LANES, beat_rows - 1 - (w + 1) / LANES))
+              target = lane;
+          end
+        end else begin
+          // the row before the last at 16 lanes ends in an idle word, and at 8 lanes the
+          // edited row ends a beat, at an even position
+          row = 1;
+          ends_beat = LANES == 16 ? row_word_kind(LANES - 1, 2, AZD_CW_IDLE) :
+              row_position[0][1] % 2 == 0;
+          if (ends_beat && row_burst(LANES - 1, 1) && row_data(0, 0)) target = LANES - 1;
+        end
+        if (target < 0) return;
+        seq_lane = -1;
+        for (int l = 0; l < LANES; l++)
+        if (l != target && row_word_kind(l, row, AZD_CW_IDLE)) seq_lane = l;
+        if (beat_fault_numbered && seq_lane < 0) return;
+        changed = row_plain[target][row];
+        changed[AZD_CW_KIND_HI:AZD_CW_KIND_LO] = AZD_CW_IDLE;
+        changed[AZD_CW_SEQ_HI:AZD_CW_SEQ_LO] = beat_fault_numbered ?
+            row_plain[seq_lane][row][AZD_CW_SEQ_HI:AZD_CW_SEQ_LO] : 8'd0;
+        rewrite_row_word(target, row, changed);
+      end
+      default: return;
+    endcase
+    beat_fault_kind = BeatFaultNone;
+    beat_faults_applied++;
+    beat_fault_position = row_position[0][row];
+    if (debug) $display("%s: beat fault on lane %0d at row %0d", NAME, target, beat_fault_position);
+  endfunction
+
   function automatic void edit_block(int lane, bit [66:0] block);
     bit [63:0] raw;
     bit [63:0] plain;
@@ -629,6 +767,7 @@ module azd_phy_model
             rt_position[lane] >= edit.position;
         EditScrambler: match = framing && rt_position[lane] == 1;
         EditCrc32: match = diag;
+        EditHeader: match = rt_position[lane] == edit.position;
         default: match = 0;
       endcase
       if (match) found = i;
@@ -651,6 +790,7 @@ module azd_phy_model
       rt_crc32[lane] = crc32_word(rt_crc32[lane], {plain[63:32], 32'd0});
       raw = scramble_word(plain, rt_out_state[lane]);
       block[63:0] = block[66] ? ~raw : raw;
+      if (edit.kind == EditHeader) block[65:64] = edit.value[0] ? 2'b11 : 2'b00;
       push_delay(lane, block, 67);
       if (edit.kind == EditSkipInsert) begin
         push_delay(lane, {1'b0, AZD_FRM_CTRL, AZD_SKIP_WORD}, 67);
@@ -681,6 +821,10 @@ module azd_phy_model
       EditInversion: begin
         block[66] ^= 1'b1;
         emit_block(lane, block, ~plain, scrambled);
+      end
+      EditHeader: begin
+        block[65:64] = edit.value[0] ? 2'b11 : 2'b00;
+        emit_block(lane, block, plain, scrambled);
       end
       EditScrambler: begin
         changed = plain;
@@ -772,6 +916,7 @@ module azd_phy_model
       if (lock_drop[l] > 0) lock_drop[l]--;
     end
     if (gap_armed && track) try_sequence_gap();
+    if (beat_fault_kind != BeatFaultNone && track) try_beat_fault();
   end
 
 endmodule

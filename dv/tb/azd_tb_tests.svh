@@ -838,6 +838,7 @@ endtask
 
 `include "azd_tb_tests_fault.svh"
 `include "azd_tb_tests_counters.svh"
+`include "azd_tb_tests_rx_errors.svh"
 
 // each test runs from its own initial block, which keeps the generated code of one test apart from the others
 function automatic bit selected(string name);
@@ -915,7 +916,7 @@ initial begin
           "top_pkt_counters"
       ) || selected(
           "top_ack_window"
-      ) || axi_test_selected() || fault_selected() || counters_selected() ||
+      ) || axi_test_selected() || fault_selected() || counters_selected() || rx_errors_selected() ||
           review_selected() || fence_test_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end

@@ -908,11 +908,152 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
           selected("top_c2c_errors") || selected("top_c2c_channel_repeat") ||
           selected("top_c2c_oob_faults") || selected("top_c2c_reset_domains") ||
           selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail") ||
-          selected("top_c2c_fc_loop")))
+          selected("top_c2c_fc_loop") || selected("top_c2c_framing_count") ||
+          selected("top_c2c_place_count") || selected("top_c2c_fc_rx_pulse")))
       fail_now($sformatf("unknown test %s for the C2C build", test_name));
   end
 
+  // the receive errors of the C2C build: framing bits on every kind of block, and words out of
+  // place in a beat
+  task automatic c2c_fault_start(int high);
+    phy_ab.retimer_all(1, 0, 0);
+    phy_ba.retimer_all(1, 0, 0);
+    phy_ab.track = 1;
+    phy_ba.track = 1;
+    c2c_start();
+    set_sinks(0, 900, 2, 100);
+    set_sinks(1, 900, 2, 100);
+    c2c_link_up();
+    error_free = 0;
+    refm.shape_check = 0;
+    refm.flag_allowed[0] = 1;
+    refm.flag_allowed[1] = 1;
+    feeder_stop = 0;
+    fork
+      feed(0, 1, high, 0, '0, 3);
+      feed(1, 1, high, 0, '0, 3);
+    join_none
+    repeat (2 * metaframe_cycles()) @(posedge clk);
+  endtask
+
+  task automatic c2c_fault_end();
+    repeat (2000) @(posedge clk);
+    feeder_stop = 1;
+    repeat (2000) @(posedge clk);
+    flush_round();
+    c2c_drain(300000);
+    c2c_finish();
+  endtask
+
+  task automatic test_c2c_framing_count();
+    c2c_fault_start(1518);
+    for (int d = 0; d < 2; d++) framing_steps_all_lanes(d);
+    c2c_fault_end();
+  endtask
+
+  task automatic test_c2c_place_count();
+    c2c_fault_start(200);
+    for (int round = 0; round < 2; round++)
+    for (int d = 0; d < 2; d++)
+    for (int kind = phy_ab.BeatFaultThirdBurst; kind <= phy_ab.BeatFaultIdleAtEnd; kind++)
+    beat_fault_step(d, kind, 0, beat_fault_name(kind));
+    c2c_fault_end();
+  endtask
+
+  // fc_rx_rst_n low for 800 ps from 200 ps after a core clock edge, with no fc_rx_clk edge in that
+  // time: one OOB_CRC4, and every channel XOFF until a good round that started after the receive
+  // domain left reset has reached the core
+  realtime fc_rx_edge[2] = '{0.0, 0.0};
+  always @(fc_rx_clk_a) fc_rx_edge[0] = $realtime;
+  always @(fc_rx_clk_b) fc_rx_edge[1] = $realtime;
+
+  task automatic fc_rx_reset_pulse(int side);
+    realtime start;
+    longint unsigned pulsed;
+    longint unsigned released;
+    longint unsigned held;
+    bit [31:0] count;
+    int s;
+    s = side;
+    reg_write(side, AZD_REG_CNT_BASE + 12'(4 * AZD_CNT_OOB_CRC4), 0);
+    // the forced XOFF can only be seen from channels at XON
+    pulsed = cycle;
+    while (sched_xon[s][AZD_PKT_CHANNELS-1:0] == '0) begin
+      if (cycle - pulsed > 4 * round_cycles)
+        fail_now($sformatf("side %0d has no channel at XON before the short receive reset", s));
+      @(negedge clk);
+    end
+    hold_link_enable[1-side] = 0;
+    if (side == 0) @(fc_rx_clk_a);
+    else @(fc_rx_clk_b);
+    @(posedge clk);
+    #200;
+    start = $realtime;
+    if (side == 0) fc_rx_rst_n_a = 0;
+    else fc_rx_rst_n_b = 0;
+    #800;
+    if (side == 0) fc_rx_rst_n_a = 1;
+    else fc_rx_rst_n_b = 1;
+    #400;
+    if (fc_rx_edge[side] >= start)
+      fail_now($sformatf("side %0d fc_rx_clk edge within 1.2 ns of the short reset", side));
+    pulsed = cycle;
+    released = 0;
+    held = 0;
+    repeat (8) @(posedge clk);
+    forever begin
+      @(negedge clk);
+      if (released == 0 && (side == 0 ? side_a.fc_rx_active : side_b.fc_rx_active)) released = cycle;
+      if (released != 0 && g_oob.oob.last_good_start[1-side] > released &&
+          cycle >= g_oob.oob.last_good_end[1-side] + fc_bound[1-side])
+        break;
+      held++;
+      if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != '0 &&
+          !(released != 0 && g_oob.oob.last_good_start[1-side] > released))
+        fail_now($sformatf("side %0d scheduler XON %h %0d cycles after a short fc_rx_rst_n at cycle %0d, before a good round",
+                           s, sched_xon[s][AZD_PKT_CHANNELS-1:0], cycle - pulsed, pulsed));
+      if (cycle - pulsed > 6 * round_cycles)
+        fail_now($sformatf("no good round reached side %0d within six rounds of a short receive reset", s));
+    end
+    @(negedge clk);
+    if (sched_xon[s][AZD_PKT_CHANNELS-1:0] != g_oob.oob.good_cal[1-side])
+      fail_now($sformatf("side %0d XON %h after a short receive reset, round %h", s,
+                         sched_xon[s][AZD_PKT_CHANNELS-1:0], g_oob.oob.good_cal[1-side]));
+    hold_link_enable[1-side] = 1;
+    if (cycle - pulsed < 2000) repeat (2000 - int'(cycle - pulsed)) @(posedge clk);
+    counter_read(side, AZD_CNT_OOB_CRC4, count);
+    $display("side %0d short fc_rx_rst_n at cycle %0d: receive domain out of reset at %0d, XOFF checked for %0d cycles, OOB_CRC4 %0d",
+             side, pulsed, released, held, count);
+    if (count != 1)
+      fail_now($sformatf("side %0d OOB_CRC4 reads %0d after a short fc_rx_rst_n, expected 1", side, count));
+    repeat (2 * round_cycles) @(posedge clk);
+  endtask
+
+  task automatic test_c2c_fc_rx_pulse();
+    c2c_start();
+    set_sinks(0, 900, 2, 50);
+    set_sinks(1, 900, 2, 50);
+    c2c_link_up();
+    refm.shape_check = 0;
+    feeder_stop = 0;
+    fork
+      feed(0, 1, 1600, 0, '0, 3);
+      feed(1, 1, 1600, 0, '0, 3);
+    join_none
+    repeat (3000) @(posedge clk);
+    for (int k = 0; k < 4; k++) fc_rx_reset_pulse(k % 2);
+    repeat (2000) @(posedge clk);
+    feeder_stop = 1;
+    repeat (2000) @(posedge clk);
+    flush_round();
+    c2c_drain(300000);
+    c2c_finish();
+  endtask
+
   initial if (selected("selftest_oob")) test_c2c_selftest_oob();
+  initial if (selected("top_c2c_framing_count")) test_c2c_framing_count();
+  initial if (selected("top_c2c_place_count")) test_c2c_place_count();
+  initial if (selected("top_c2c_fc_rx_pulse")) test_c2c_fc_rx_pulse();
   initial if (selected("top_c2c_smoke")) test_c2c_smoke();
   initial if (selected("top_c2c_rate_uniform")) c2c_measure("uniform 64..1518-byte packets, all channels", 64, 1518, 0.92);
   initial if (selected("top_c2c_rate_64")) c2c_measure("64-byte packets, all channels", 64, 64, 0.85);
