@@ -384,11 +384,6 @@ a weakness, with its reason.
   a write response with no open write. The epoch and the requester
   generation are three bits each, and the path by which that response
   survived the eight resets has not been traced.
-- `top_fault_mix_1` fails on the present tree: side a's FRAMING counter
-  reads 0 where the test injected framing faults (cycle 22730). It passed on
-  the tree before the acknowledge-window change and the last testbench
-  merges, and the cause has not been traced, so a fault in the design is not
-  ruled out.
 - `top_fence_idle_lost` and `top_fence_replay_restart`, the two cases of the
   fence model, stop on a testbench fault: the link-word damage of the PHY
   model acts only on its retimer path, which the test does not enable, so no
