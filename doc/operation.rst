@@ -226,8 +226,8 @@ another one that still passes CRC24, and it is counted in UNKNOWN with the
 control words of a form the link does not use. The commit stage counts it
 once per beat that it takes, and in D2D it takes only the beats that the
 retry receiver forwards. A beat error in D2D discards everything after the
-commit point and asks for a replay. The calendar bits of the failing word are ignored until the next
-good word with the reset-calendar bit set.
+commit point and asks for a replay. The calendar bits of the failing word
+are ignored until the next good word with the reset-calendar bit set.
 
 In C2C a beat error is handled as follows, so that every packet that differs
 from what was sent carries the error flag, and every packet that is lost is
@@ -256,11 +256,10 @@ burst or idle word as after any error, and every open packet is closed with
 the error flag. Data with no burst open is discarded without a further error
 after a reset, after a link drop and after a beat with an error, until the
 next good burst or idle word, because the burst it belongs to is unknown
-then. The acknowledge rules cover a damaged burst word whose
-whole packet follows it, which would otherwise vanish without a flag. A beat
-that the commit guard refuses is handled as an error that names every
-channel. Skip words are removed and
-counted by SKIP_DROP, and they are not errors.
+then. The acknowledge rules cover a damaged burst word whose whole packet
+follows it, which would otherwise vanish without a flag. A beat that the
+commit guard refuses is handled as an error that names every channel. Skip
+words are removed and counted by SKIP_DROP, and they are not errors.
 
 Reset of one domain
 -------------------
