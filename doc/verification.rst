@@ -173,268 +173,268 @@ Each test runs on fixed seeds, with assertions on and random backpressure on
 every port unless it says otherwise. D2D tests run the D2D build and C2C
 tests the C2C build.
 
-=======================  ======================================  ==================================
-Test                     Scenario                                Pass condition
-=======================  ======================================  ==================================
-top_smoke                a few packets per slice, one AXI write  all delivered
-                         and read, one doorbell
-top_all_channels         all 64 channels, random sizes 1 to      invariants
-                         2048 bytes, random ingress
-                         interleaving
-top_burst_split          the 513-byte packet with BurstMax 256,  a lane monitor sees bursts of 256,
-                         BurstShort 64 and BurstMin 64, then     192 and 65 bytes, then 256, 256
-                         BurstMin off                            and 1
-top_single_channel       one channel of back-to-back 1518-byte   90% of the capacity
-                         packets
-top_single_channel_64    one channel of back-to-back 64-byte     85% of one packet per cycle
-                         packets
-top_sink_xoff            sinks stall channels until they reach   the XOFF bound and the buffer
-                         XOFF                                    depths hold
-top_skew32               skew of exactly 32 blocks on one lane,  link up, invariants
-                         then random skew up to 32 on all lanes
-top_skip                 skip words inserted and deleted on      no error counted, invariants
-                         every lane
-top_random_init          random initial contents of unreset      invariants
-                         state and a random legal configuration
-top_reset_side           one side reset mid-traffic, then an     SLVERR and error flags as
-                         access on every port in the first       predicted, new epoch
-                         cycle after reset
-top_c2c_reset_domains    each C2C reset domain alone mid-        forced XOFF and recovery, no loss
-                         traffic, then an access in the first
-                         cycle after each reset
-top_rate_1518            all channels, 1518-byte packets at      no deadlock, rate reported
-                         full load, some sinks stalled
-top_rate_uniform         all channels, uniform 64 to 1518 bytes  92% with all sinks ready
-                         at full load, with and without stalled
-                         sinks
-top_rate_64              all channels, 64-byte packets           85%
-top_ack_window           1518-byte packets on every channel      no cycle in which a full window
-                         both ways, 32 blocks of skew both       holds a transmitter, no replay;
-                         ways; ``+map8`` on the 8-lane map,      the round trip of every beat
-                         ``+retimer`` with skip words added up   reported; with ``+reverse`` no
-                         to four blocks on every lane,           replay by side a, the window
-                         ``+reverse`` with random errors on the  reported and not judged
-                         lanes from b to a
-top_rate_one_slice       64-byte packets on even channels only   reported, not judged
-top_error_soak           1e-6 random bit errors per lane for     no corruption, loss or
-                         500,000 cycles                          duplication, goodput at least 80%
-                                                                 of the error-free run
-top_lane_stuck           a lane sticks mid-traffic               traffic resumes in the 8-lane map
-                                                                 within eight metaframes, no AXI
-                                                                 loss
-top_lane_stuck_replay    a lane sticks while the replay of an    the 8-lane map, DEGRADE 1, no loss
-                         error burst runs
-top_field_errors         errors aimed at CRC24 fields and        invariants
-                         sequence fields
-top_lost_reset_cal       errors on control words with the        states held and recovered, no
-                         reset-calendar bit set                  overflow
-top_xoff_axi             every packet channel held at XOFF       every AXI transaction completes
-                         while AXI reads and writes run
-top_axi_random           random reads and writes both ways over  invariants, each completer memory
-                         every burst type, size, length and ID,  equal to the model
-                         with exclusive accesses, backpressure
-                         on every AXI channel and packet
-                         traffic on every channel
-top_link_fail_axi        nine lanes stick each way with AXI in   SLVERR as predicted, new requests
-                         flight, then recover                    never sent, tunnel works again
-top_axi_read_interleave  random reads and writes both ways with  invariants, each completer memory
-                         both memories interleaving read data    equal to the model, interleaved
-                         of up to 2, 4, 8 or 16 reads            beats seen at both memories
-top_link_fail_inflight   long writes and reads in flight when    SLVERR as predicted, a request
-                         nine lanes stick each way, then the     answered SLVERR executed at most
-                         lanes return                            once and ahead of later requests,
-                                                                 never if it was not on the link
-                                                                 before the failure, no packet
-                                                                 lost, each memory equal to the
-                                                                 model byte for byte
-top_peer_reset_resp      a side is reset while long reads are    no hang, new reads of the same IDs
-                         in flight both ways and read data is    get their own data, no response
-                         taken slowly                            exceeds the words its tag reserved
-top_interleave_reset     the far side is reset while its         each read open at the reset keeps
-                         memory interleaves the read data of     the beats it returned and the
-                         several IDs and the requester holds     beat then presented on s_axi, and
-                         RREADY low from before the reset on     ends with SLVERR fill, the
-                         (both sides were wrong at first: the    surviving completer finishes its
-                         test wanted the presented beat          reads
-                         replaced, which AXI4 forbids, and the
-                         requester sent the beat queued behind
-                         it with RRESP OKAY)
-top_link_fail_exec       nine lanes stick each way while writes  no request answered with SLVERR
-                         wait in both transmit queues and one    that was not on the link before
-                         has just been sent, at a time that      the failure executes, none is
-                         varies with the seed, then recover      issued after a request accepted
-                                                                 after the return (so after the far
-                                                                 completer took the new
-                                                                 generation), each memory equal to
-                                                                 the model byte for byte, doorbells
-                                                                 once and in order
-top_far_fail_axi         nine lanes stick into one side only,    the other side raises LINK_FAIL
-                         then heal, either side                  within two metaframes and ends its
-                                                                 open transactions with SLVERR, one
-                                                                 beat per cycle plus 100 cycles,
-                                                                 new ones SLVERR, doorbells once
-                                                                 and in order, no SLVERR request
-                                                                 executed that was not on the link
-                                                                 before the failure, exact traffic
-                                                                 after healing
-top_link_fail_return     nine lanes stick each way while each    every transaction accepted after
-                         completer holds requests not yet        the return answered, each memory
-                         issued and both tunnel transmit queues  equal to the model byte for byte,
-                         of each side hold work under packet     no fenced request issued after the
-                         load, then the lanes return             exchange
-top_one_way_fail         nine lanes stick into one side only,    the far side raises LINK_FAIL
-                         either side, with transactions of up    within two metaframes plus 100
-                         to 16 beats and BREADY and RREADY high  cycles, every transaction open at
-                         from the failure on, then heal          the failure on either side ends
-                                                                 within the bound of the requester
-                                                                 port (reported as a figure), no
-                                                                 fenced request executed after the
-                                                                 exchange or when not on the link
-                                                                 before the failure, exact traffic
-                                                                 after healing
-top_epoch_wrap           one side reset eight times with tunnel  epochs 1 to 7, 0 and 1 in
-                         traffic both ways and retrained once    LINK_STATUS of both sides, the
-                         on request, a read of its first epoch   retrain keeps the epoch, the new
-                         held at the far memory throughout,      read returns its own data, eight
-                         then a read of the same ID in the       peer resets counted
-                         wrapped epoch
-top_link_fail_random     random tunnel traffic, packets and      both sides raise LINK_FAIL, every
-                         doorbells with three failures at        transaction ends once as the model
-                         random times, both ways or into one     allows, OKAY data and each memory
-                         side, four seeds                        exact, no fenced request issued
-                                                                 after the exchange or when not on
-                                                                 the link before the failure
-top_fence_link_damage    requests wait in both channel 64        no fenced request executed after
-                         transmit queues when the lanes stick    the exchange, every request
-                         both ways, and at the return every      accepted after the return
-                         IDLE link word up to the first          answered, each memory exact
-                         REPLAY_START is damaged (+damage=1),
-                         or the IDLE words and the first
-                         REPLAY_START while new requests are
-                         accepted (+damage=2)
-top_msg_order            doorbells both ways, random             every message once and in order
-                         ``db_rx_ready``, channel 66 at XOFF
-top_axi_rate_write       16-beat full-width INCR writes, packet  90% of one W beat per cycle
-                         channels idle, memory always ready
-top_axi_rate_read        16-beat full-width INCR reads, packet   90% of one R beat per cycle
-                         channels idle, memory always ready
-top_axi_rate_loaded      writes one way and reads the other      reported, not judged
-                         beside full packet load
-top_replay_payload       payload words with bit 63 set, errors   invariants
-                         forcing replays
-top_reverse_errors       errors on the reverse direction only,   no duplicate
-                         forcing acknowledge-timeout replays
-top_reverse_stuck_stall  a lane of b to a sticks while every     side a holds every channel but 65
-                         sink of slice 0 at side b is stalled    at XOFF once no good calendar
-                         and its pool is still below             round has arrived for CAL_TIMEOUT
-                         POOL_THRESH.XOFF                        cycles, never at XON where the
-                                                                 calendar gives XOFF, 65 always at
-                                                                 XON, the 8-lane map, no overflow,
-                                                                 no loss
-top_threshold_errors     a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
-                         threshold while error bursts hit
-top_eight_failures       every payload word of one direction     RETRAIN 1 and at least eight
-                         damaged until eight attempts force a    replays, the 8-lane map after the
-                         retrain with AXI in flight, then a lane retrain, no SLVERR, nothing lost
-                         sticks during the retrain
-top_c2c_errors           C2C errors in burst words, CRC fields   every differing packet flagged,
-                         and data, both directions, three seeds  every lost packet followed by a
-                                                                 flagged one
-top_c2c_sink_stall       C2C with four sinks stalled, then       no overflow, pool peak reported
-                         every sink of one side
-top_msg_latency          doorbells under BurstMax load on every  latency within budget
-                         channel
-top_three_commits        packets of 64, 8 and 8 bytes with       invariants
-                         BurstShort 64 on many channels
-top_commit_link_word     RETRY.UNACK_LIMIT 32 at side a, so      every flip seen where it was
-                         runs of IDLE link beats fall inside     aimed, CRC24, SEQ_GAP, CRC32 and
-                         bursts; a bit flipped in a data word    REPLAY equal to the flips, no
-                         just before such a run, or in the       retrain, no loss or damaged byte
-                         CRC24 field of the word that closes
-                         the burst after it
-top_lost_reset_cal_hold  the reset-calendar bit of a burst or    side a never at XON where the
-                         idle word from side b flipped while     calendar from b gives XOFF, no
-                         stalled sinks at side b give the        forced XOFF, CRC24, CRC32 and
-                         calendar XOFF entries in several        REPLAY equal to the flips, no loss
-                         chunks
-top_c2c_channel_repeat   a payload error in channel 5's burst,   channel 5's packet flagged,
-                         so the word that closes it and opens    channel 7's packet lost and its
-                         channel 7's single-burst packet fails   next packet flagged
-top_peer_reset_axi       a side is reset with requests issued    SLVERR as predicted, no stale
-                         and not yet issued at the far           response
-                         completer
-top_c2c_smoke            a few packets per slice each way in     all delivered, no flag and no
-                         the C2C build                           out-of-band failure
-top_c2c_rate_uniform     all channels, uniform 64 to 1518 bytes  92% of the 8-lane capacity
-top_c2c_rate_64          all channels, 64-byte packets           85% of the 8-lane capacity
-top_c2c_oob_faults       CRC4 errors, FC_SYNC removed for a      XOFF held until a good round, no
-                         round and the far ``fc_clk`` domain     overflow, no loss
-                         reset, with sinks stalled
-top_c2c_lane_fail        a lane sticks mid-traffic and later     LINK_FAIL, its interrupt and
-                         recovers                                counters, lost packets followed
-                                                                 by flagged ones
-top_block_slip           a lane drops 1 to 66 bits, a lane of    block or metaframe lock lost and
-                         the other direction drops a whole       regained and DEGRADE 1 for the
-                         block, then a lane of the 8-lane map    drops, no lock loss, degrade or
-                         repeats a whole block                   retrain for the repeat, a replay,
-                                                                 no loss
-top_skip_retimer         skip words inserted at every metaframe  no error counter counts, no
-                         position and deleted, one lane losing   replay, SKIP_DROP counts
-                         a skip as another gains one in the
-                         same metaframe, both directions
-top_framing_errors       phases of framing bits 00 and 11,       FRAMING, UNKNOWN and CRC24 each
-                         reserved EOP_Format with a good CRC24,  equal to the blocks injected, a
-                         and the inversion bit flipped on data   replay per phase, CRC32 as
-                         and control words                       predicted
-top_scrambler_bad        two damaged scrambler-state words then  no flag after two, SCRAM_BAD 1,
-                         a good one, then three in a row         DEGRADE 1 and a healthy lane
-                                                                 after three
-top_crc32_errors         diagnostic CRC32 errors on one lane     CRC32 equal to the words injected,
-                         per metaframe, then on every lane of a  health and map unchanged, no
-                         row                                     replay
-top_phy_lock_drop        ``phy_rx_lock`` low for 64 to 1064      PHY_LOCK_LOSS 1, DEGRADE 1, the
-                         cycles on one lane, each direction      lane relocks, no loss
-top_second_lane_fail     a lane of the 8-lane map sticks after   RETRAIN 1 into another 8-lane map,
-                         a degrade, then only seven lanes stay   then LINK_FAIL, then link up and
-                         healthy, then all are repaired          no loss
-top_widen_after_repair   a stuck lane repaired, then             no widening before the request,
-                         CTRL.RETRAIN written                    16 lanes both ways after it,
-                                                                 no loss
-top_retrain_skew32       skew of exactly 32 blocks on one lane   link up on 16 lanes after each
-                         per direction, two requested retrains,  retrain, no loss
-                         the skew moved to another lane during
-                         the second
-top_row_slip             a whole row dropped or repeated on      a replay for every slip, no lane
-                         every lane without a bit error, the     error counted, no loss or
-                         metaframe made whole by a later row     duplicate
-top_stalled_sink_replay  one sink channel stalled for the whole  the other 31 channels of its slice
-                         test, error bursts both ways, every     at 80% or more of the per-channel
-                         other channel loaded                    rate of the other slice,
-                                                                 POOL_GUARD zero, no overflow
-top_fault_mix            every fault above at random times and   invariants, counters of the
-                         lanes under random traffic, 8 seeds     injected kinds count, seeds,
-                                                                 fault counts and bytes printed
-top_seq_gap              a payload row replaced by the next row  SEQ_GAP equal to the gaps, one
-                         on every lane of one direction, twice   replay each, CRC24, CRC32,
-                         each way, where each of the three rows  ACK_TIMEOUT and CAL_TIMEOUT zero,
-                         ends in a burst or idle word            no loss
-top_reverse_stall        every word of one direction damaged in  CAL_TIMEOUT one per stall,
-                         a CRC24 bit for 400 cycles, twice b to  ACK_TIMEOUT 1 at a for the long
-                         a and once a to b, then for 1,600       stall and 0 otherwise, no loss
-                         cycles b to a, with the acknowledge
-                         timer of the stalled direction's
-                         transmitter off
-top_align_loss           a lane skewed by 48 blocks, past the    ALIGN_LOSS 1, RETRAIN 2, 16 lanes
-                         hunt window, during a requested         after the skew is removed, no
-                         retrain, then the skew removed          loss
-top_counter_clear        RX_PKTS cleared while egress is held    each count equals the packet ends
-                         so that one or two packet ends fall in  from the write's cycle on
-                         the write's cycle, then RX_PKTS and
-                         TX_PKTS cleared under random traffic
-top_soak                 ``make soak``: 500,000 cycles at 1e-6   no corruption, loss or
-                         per bit per lane with error bursts and  duplication, goodput at least 80%
-                         retimers adding and dropping skips      of the error-free window
-=======================  ======================================  ==================================
+=========================  ======================================  ==================================
+Test                       Scenario                                Pass condition
+=========================  ======================================  ==================================
+top_smoke                  a few packets per slice, one AXI write  all delivered
+                           and read, one doorbell
+top_all_channels           all 64 channels, random sizes 1 to      invariants
+                           2048 bytes, random ingress
+                           interleaving
+top_burst_split            the 513-byte packet with BurstMax 256,  a lane monitor sees bursts of 256,
+                           BurstShort 64 and BurstMin 64, then     192 and 65 bytes, then 256, 256
+                           BurstMin off                            and 1
+top_single_channel         one channel of back-to-back 1518-byte   90% of the capacity
+                           packets
+top_single_channel_64      one channel of back-to-back 64-byte     85% of one packet per cycle
+                           packets
+top_sink_xoff              sinks stall channels until they reach   the XOFF bound and the buffer
+                           XOFF                                    depths hold
+top_skew32                 skew of exactly 32 blocks on one lane,  link up, invariants
+                           then random skew up to 32 on all lanes
+top_skip                   skip words inserted and deleted on      no error counted, invariants
+                           every lane
+top_random_init            random initial contents of unreset      invariants
+                           state and a random legal configuration
+top_reset_side             one side reset mid-traffic, then an     SLVERR and error flags as
+                           access on every port in the first       predicted, new epoch
+                           cycle after reset
+top_c2c_reset_domains      each C2C reset domain alone mid-        forced XOFF and recovery, no loss
+                           traffic, then an access in the first
+                           cycle after each reset
+top_rate_1518              all channels, 1518-byte packets at      no deadlock, rate reported
+                           full load, some sinks stalled
+top_rate_uniform           all channels, uniform 64 to 1518 bytes  92% with all sinks ready
+                           at full load, with and without stalled
+                           sinks
+top_rate_64                all channels, 64-byte packets           85%
+top_ack_window             1518-byte packets on every channel      no cycle in which a full window
+                           both ways, 32 blocks of skew both       holds a transmitter, no replay;
+                           ways; ``+map8`` on the 8-lane map,      the round trip of every beat
+                           ``+retimer`` with skip words added up   reported; with ``+reverse`` no
+                           to four blocks on every lane,           replay by side a, the window
+                           ``+reverse`` with random errors on the  reported and not judged
+                           lanes from b to a
+top_rate_one_slice         64-byte packets on even channels only   reported, not judged
+top_error_soak             1e-6 random bit errors per lane for     no corruption, loss or
+                           500,000 cycles                          duplication, goodput at least 80%
+                                                                   of the error-free run
+top_lane_stuck             a lane sticks mid-traffic               traffic resumes in the 8-lane map
+                                                                   within eight metaframes, no AXI
+                                                                   loss
+top_lane_stuck_replay      a lane sticks while the replay of an    the 8-lane map, DEGRADE 1, no loss
+                           error burst runs
+top_field_errors           errors aimed at CRC24 fields and        invariants
+                           sequence fields
+top_lost_reset_cal         errors on control words with the        states held and recovered, no
+                           reset-calendar bit set                  overflow
+top_xoff_axi               every packet channel held at XOFF       every AXI transaction completes
+                           while AXI reads and writes run
+top_axi_random             random reads and writes both ways over  invariants, each completer memory
+                           every burst type, size, length and ID,  equal to the model
+                           with exclusive accesses, backpressure
+                           on every AXI channel and packet
+                           traffic on every channel
+top_link_fail_axi          nine lanes stick each way with AXI in   SLVERR as predicted, new requests
+                           flight, then recover                    never sent, tunnel works again
+top_axi_read_interleave    random reads and writes both ways with  invariants, each completer memory
+                           both memories interleaving read data    equal to the model, interleaved
+                           of up to 2, 4, 8 or 16 reads            beats seen at both memories
+top_link_fail_inflight     long writes and reads in flight when    SLVERR as predicted, a request
+                           nine lanes stick each way, then the     answered SLVERR executed at most
+                           lanes return                            once and ahead of later requests,
+                                                                   never if it was not on the link
+                                                                   before the failure, no packet
+                                                                   lost, each memory equal to the
+                                                                   model byte for byte
+top_peer_reset_resp        a side is reset while long reads are    no hang, new reads of the same IDs
+                           in flight both ways and read data is    get their own data, no response
+                           taken slowly                            exceeds the words its tag reserved
+top_interleave_reset       the far side is reset while its         each read open at the reset keeps
+                           memory interleaves the read data of     the beats it returned and the
+                           several IDs and the requester holds     beat then presented on s_axi, and
+                           RREADY low from before the reset on     ends with SLVERR fill, the
+                           (both sides were wrong at first: the    surviving completer finishes its
+                           test wanted the presented beat          reads
+                           replaced, which AXI4 forbids, and the
+                           requester sent the beat queued behind
+                           it with RRESP OKAY)
+top_link_fail_exec         nine lanes stick each way while writes  no request answered with SLVERR
+                           wait in both transmit queues and one    that was not on the link before
+                           has just been sent, at a time that      the failure executes, none is
+                           varies with the seed, then recover      issued after a request accepted
+                                                                   after the return (so after the far
+                                                                   completer took the new
+                                                                   generation), each memory equal to
+                                                                   the model byte for byte, doorbells
+                                                                   once and in order
+top_far_fail_axi           nine lanes stick into one side only,    the other side raises LINK_FAIL
+                           then heal, either side                  within two metaframes and ends its
+                                                                   open transactions with SLVERR, one
+                                                                   beat per cycle plus 100 cycles,
+                                                                   new ones SLVERR, doorbells once
+                                                                   and in order, no SLVERR request
+                                                                   executed that was not on the link
+                                                                   before the failure, exact traffic
+                                                                   after healing
+top_link_fail_return       nine lanes stick each way while each    every transaction accepted after
+                           completer holds requests not yet        the return answered, each memory
+                           issued and both tunnel transmit queues  equal to the model byte for byte,
+                           of each side hold work under packet     no fenced request issued after the
+                           load, then the lanes return             exchange
+top_one_way_fail           nine lanes stick into one side only,    the far side raises LINK_FAIL
+                           either side, with transactions of up    within two metaframes plus 100
+                           to 16 beats and BREADY and RREADY high  cycles, every transaction open at
+                           from the failure on, then heal          the failure on either side ends
+                                                                   within the bound of the requester
+                                                                   port (reported as a figure), no
+                                                                   fenced request executed after the
+                                                                   exchange or when not on the link
+                                                                   before the failure, exact traffic
+                                                                   after healing
+top_epoch_wrap             one side reset eight times with tunnel  epochs 1 to 7, 0 and 1 in
+                           traffic both ways and retrained once    LINK_STATUS of both sides, the
+                           on request, a read of its first epoch   retrain keeps the epoch, the new
+                           held at the far memory throughout,      read returns its own data, eight
+                           then a read of the same ID in the       peer resets counted
+                           wrapped epoch
+top_link_fail_random       random tunnel traffic, packets and      both sides raise LINK_FAIL, every
+                           doorbells with three failures at        transaction ends once as the model
+                           random times, both ways or into one     allows, OKAY data and each memory
+                           side, four seeds                        exact, no fenced request issued
+                                                                   after the exchange or when not on
+                                                                   the link before the failure
+top_fence_link_damage      requests wait in both channel 64        no fenced request executed after
+                           transmit queues when the lanes stick    the exchange, every request
+                           both ways, and at the return every      accepted after the return
+                           IDLE link word up to the first          answered, each memory exact
+                           REPLAY_START is damaged (+damage=1),
+                           or the IDLE words and the first
+                           REPLAY_START while new requests are
+                           accepted (+damage=2)
+top_msg_order              doorbells both ways, random             every message once and in order
+                           ``db_rx_ready``, channel 66 at XOFF
+top_axi_rate_write         16-beat full-width INCR writes, packet  90% of one W beat per cycle
+                           channels idle, memory always ready
+top_axi_rate_read          16-beat full-width INCR reads, packet   90% of one R beat per cycle
+                           channels idle, memory always ready
+top_axi_rate_loaded        writes one way and reads the other      reported, not judged
+                           beside full packet load
+top_replay_payload         payload words with bit 63 set, errors   invariants
+                           forcing replays
+top_reverse_errors         errors on the reverse direction only,   no duplicate
+                           forcing acknowledge-timeout replays
+top_reverse_stuck_stall    a lane of b to a sticks while every     side a holds every channel but 65
+                           sink of slice 0 at side b is stalled    at XOFF once no good calendar
+                           and its pool is still below             round has arrived for CAL_TIMEOUT
+                           POOL_THRESH.XOFF                        cycles, never at XON where the
+                                                                   calendar gives XOFF, 65 always at
+                                                                   XON, the 8-lane map, no overflow,
+                                                                   no loss
+top_threshold_errors       a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
+                           threshold while error bursts hit
+top_eight_failures         every payload word of one direction     RETRAIN 1 and at least eight
+                           damaged until eight attempts force a    replays, the 8-lane map after the
+                           retrain with AXI in flight, then a lane retrain, no SLVERR, nothing lost
+                           sticks during the retrain
+top_c2c_errors             C2C errors in burst words, CRC fields   every differing packet flagged,
+                           and data, both directions, three seeds  every lost packet followed by a
+                                                                   flagged one
+top_c2c_sink_stall         C2C with four sinks stalled, then       no overflow, pool peak reported
+                           every sink of one side
+top_msg_latency            doorbells under BurstMax load on every  latency within budget
+                           channel
+top_three_commits          packets of 64, 8 and 8 bytes with       invariants
+                           BurstShort 64 on many channels
+top_commit_link_word       RETRY.UNACK_LIMIT 32 at side a, so      every flip seen where it was
+                           runs of IDLE link beats fall inside     aimed, CRC24, SEQ_GAP, CRC32 and
+                           bursts; a bit flipped in a data word    REPLAY equal to the flips, no
+                           just before such a run, or in the       retrain, no loss or damaged byte
+                           CRC24 field of the word that closes
+                           the burst after it
+top_lost_reset_cal_hold    the reset-calendar bit of a burst or    side a never at XON where the
+                           idle word from side b flipped while     calendar from b gives XOFF, no
+                           stalled sinks at side b give the        forced XOFF, CRC24, CRC32 and
+                           calendar XOFF entries in several        REPLAY equal to the flips, no loss
+                           chunks
+top_c2c_channel_repeat     a payload error in channel 5's burst,   channel 5's packet flagged,
+                           so the word that closes it and opens    channel 7's packet lost and its
+                           channel 7's single-burst packet fails   next packet flagged
+top_peer_reset_axi         a side is reset with requests issued    SLVERR as predicted, no stale
+                           and not yet issued at the far           response
+                           completer
+top_c2c_smoke              a few packets per slice each way in     all delivered, no flag and no
+                           the C2C build                           out-of-band failure
+top_c2c_rate_uniform       all channels, uniform 64 to 1518 bytes  92% of the 8-lane capacity
+top_c2c_rate_64            all channels, 64-byte packets           85% of the 8-lane capacity
+top_c2c_oob_faults         CRC4 errors, FC_SYNC removed for a      XOFF held until a good round, no
+                           round and the far ``fc_clk`` domain     overflow, no loss
+                           reset, with sinks stalled
+top_c2c_lane_fail          a lane sticks mid-traffic and later     LINK_FAIL, its interrupt and
+                           recovers                                counters, lost packets followed
+                                                                   by flagged ones
+top_block_slip             a lane drops 1 to 66 bits, a lane of    block or metaframe lock lost and
+                           the other direction drops a whole       regained and DEGRADE 1 for the
+                           block, then a lane of the 8-lane map    drops, no lock loss, degrade or
+                           repeats a whole block                   retrain for the repeat, a replay,
+                                                                   no loss
+top_skip_retimer           skip words inserted at every metaframe  no error counter counts, no
+                           position and deleted, one lane losing   replay, SKIP_DROP counts
+                           a skip as another gains one in the
+                           same metaframe, both directions
+top_framing_errors         phases of framing bits 00 and 11,       FRAMING, UNKNOWN and CRC24 each
+                           reserved EOP_Format with a good CRC24,  equal to the blocks injected, a
+                           and the inversion bit flipped on data   replay per phase, CRC32 as
+                           and control words                       predicted
+top_scrambler_bad          two damaged scrambler-state words then  no flag after two, SCRAM_BAD 1,
+                           a good one, then three in a row         DEGRADE 1 and a healthy lane
+                                                                   after three
+top_crc32_errors           diagnostic CRC32 errors on one lane     CRC32 equal to the words injected,
+                           per metaframe, then on every lane of a  health and map unchanged, no
+                           row                                     replay
+top_phy_lock_drop          ``phy_rx_lock`` low for 64 to 1064      PHY_LOCK_LOSS 1, DEGRADE 1, the
+                           cycles on one lane, each direction      lane relocks, no loss
+top_second_lane_fail       a lane of the 8-lane map sticks after   RETRAIN 1 into another 8-lane map,
+                           a degrade, then only seven lanes stay   then LINK_FAIL, then link up and
+                           healthy, then all are repaired          no loss
+top_widen_after_repair     a stuck lane repaired, then             no widening before the request,
+                           CTRL.RETRAIN written                    16 lanes both ways after it,
+                                                                   no loss
+top_retrain_skew32         skew of exactly 32 blocks on one lane   link up on 16 lanes after each
+                           per direction, two requested retrains,  retrain, no loss
+                           the skew moved to another lane during
+                           the second
+top_row_slip               a whole row dropped or repeated on      a replay for every slip, no lane
+                           every lane without a bit error, the     error counted, no loss or
+                           metaframe made whole by a later row     duplicate
+top_stalled_sink_replay    one sink channel stalled for the whole  the other 31 channels of its slice
+                           test, error bursts both ways, every     at 80% or more of the per-channel
+                           other channel loaded                    rate of the other slice,
+                                                                   POOL_GUARD zero, no overflow
+top_fault_mix              every fault above at random times and   invariants, counters of the
+                           lanes under random traffic, 8 seeds     injected kinds count, seeds,
+                                                                   fault counts and bytes printed
+top_seq_gap                a payload row replaced by the next row  SEQ_GAP equal to the gaps, one
+                           on every lane of one direction, twice   replay each, CRC24, CRC32,
+                           each way, where each of the three rows  ACK_TIMEOUT and CAL_TIMEOUT zero,
+                           ends in a burst or idle word            no loss
+top_reverse_stall          every word of one direction damaged in  CAL_TIMEOUT one per stall,
+                           a CRC24 bit for 400 cycles, twice b to  ACK_TIMEOUT 1 at a for the long
+                           a and once a to b, then for 1,600       stall and 0 otherwise, no loss
+                           cycles b to a, with the acknowledge
+                           timer of the stalled direction's
+                           transmitter off
+top_align_loss             a lane skewed by 48 blocks, past the    ALIGN_LOSS 1, RETRAIN 2, 16 lanes
+                           hunt window, during a requested         after the skew is removed, no
+                           retrain, then the skew removed          loss
+top_counter_clear          RX_PKTS cleared while egress is held    each count equals the packet ends
+                           so that one or two packet ends fall in  from the write's cycle on
+                           the write's cycle, then RX_PKTS and
+                           TX_PKTS cleared under random traffic
+top_soak                   ``make soak``: 500,000 cycles at 1e-6   no corruption, loss or
+                           per bit per lane with error bursts and  duplication, goodput at least 80%
+                           retimers adding and dropping skips      of the error-free window
+=========================  ======================================  ==================================
 
 Every fault test runs AXI writes, reads and doorbells through the tunnel
 both ways when it is given ``+tunnel``. Every fault test reads the counter
