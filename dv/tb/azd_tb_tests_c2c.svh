@@ -902,13 +902,151 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
     c2c_finish();
   endtask
 
+  // fc_rx_rst_n of side a low for 800 ps, 200 ps after a rising edge of clk, with no edge of fc_clk or
+  // fc_rx_clk from that clk edge until 1.2 ns after the assertion. Side a must count one OOB_CRC4 and
+  // hold every packet channel at XOFF, from the failure bound on, until a round that began after the
+  // pulse has ended, and no data may be lost
+  localparam int ShortDelay = 200;
+  localparam int ShortWidth = 800;
+  localparam int ShortQuiet = 1200;
+  localparam int EdgeMargin = 50;
+  realtime fc_edge_a = 0;
+  realtime fc_rx_edge_a = 0;
+  realtime clk_edge = 0;
+  always @(posedge fc_clk_a or negedge fc_clk_a) fc_edge_a = $realtime;
+  always @(posedge fc_rx_clk_a or negedge fc_rx_clk_a) fc_rx_edge_a = $realtime;
+  always @(posedge clk or negedge clk) clk_edge = $realtime;
+
+  // the shortest half period of a side's fc_clk with its offset and the drift
+  function automatic real half_min(int side);
+    int ppm;
+    ppm = g_oob.oob.offset_ppm[side] < 0 ? -g_oob.oob.offset_ppm[side] : g_oob.oob.offset_ppm[side];
+    return 11111.0 / 2.0 * (1.0 - real'(ppm + g_oob.oob.drift_ppm) * 1.0e-6);
+  endfunction
+
+  task automatic test_c2c_fc_rx_reset_short();
+    realtime edge_at;
+    realtime fc_before;
+    realtime rx_before;
+    realtime asserted_at;
+    realtime released_at;
+    longint unsigned pulse_cycle;
+    longint unsigned forced_at;
+    longint unsigned xon_first;
+    longint unsigned xon_cycles;
+    longint unsigned words_at[AZD_PKT_CHANNELS];
+    longint unsigned words;
+    longint unsigned words_max;
+    longint unsigned bad_before[2];
+    bit [31:0] count;
+    bit seen_low;
+    int quiet;
+    c2c_start();
+    c2c_link_up();
+    feeder_stop = 0;
+    fork
+      feed(0, 64, 1518, 0, '0, 3);
+      feed(1, 64, 1518, 0, '0, 3);
+    join_none
+    repeat (3000 + $urandom_range(2 * int'(round_cycles))) @(posedge clk);
+    for (int l = 0; l < 2; l++) bad_before[l] = g_oob.oob.bad_rounds[l];
+
+    // a rising edge of clk with both FC clocks quiet over the window
+    quiet = ShortDelay + ShortQuiet + 20;
+    pulse_cycle = cycle;
+    do begin
+      @(posedge clk);
+      edge_at = $realtime;
+      if (cycle - pulse_cycle > 1000)
+        fail_now($sformatf("no rising edge of clk with both FC clocks quiet for %0d ps in 1000 cycles (last edges %0t and %0t)",
+                           quiet, fc_edge_a, fc_rx_edge_a));
+    end while (!(edge_at - fc_edge_a > EdgeMargin && edge_at - fc_rx_edge_a > EdgeMargin &&
+                 fc_edge_a + half_min(0) > edge_at + quiet && fc_rx_edge_a + half_min(1) > edge_at + quiet));
+    fc_before = fc_edge_a;
+    rx_before = fc_rx_edge_a;
+    hold_link_enable[1] = 0;
+    #(ShortDelay);
+    pulse_cycle = cycle;
+    follow_from[0] = pulse_cycle;
+    fc_rx_rst_n_a = 0;
+    asserted_at = $realtime;
+    #1;
+    seen_low = side_a.fc_rx_rst_n === 1'b0;
+    #(ShortWidth - 1);
+    fc_rx_rst_n_a = 1;
+    released_at = $realtime;
+    if (clk_edge != edge_at)
+      fail_now($sformatf("a clk edge at %0t fell inside the fc_rx_rst_n pulse", clk_edge));
+    #(ShortQuiet - ShortWidth);
+    if (fc_edge_a != fc_before || fc_rx_edge_a != rx_before || !seen_low ||
+        asserted_at - edge_at != ShortDelay || released_at - asserted_at != ShortWidth)
+      fail_now($sformatf("pulse not as intended: clk edge %0t, low %0t to %0t, last fc_clk edge %0t, last fc_rx_clk edge %0t, port low %0d",
+                         edge_at, asserted_at, released_at, fc_edge_a, fc_rx_edge_a, seen_low));
+    $display("short reset: fc_rx_rst_n of side a low from %0t to %0t in cycle %0d, clk edge %0t, last fc_clk edge %0t, last fc_rx_clk edge %0t",
+             asserted_at, released_at, pulse_cycle, edge_at, fc_before, rx_before);
+
+    // every packet channel at XOFF from the failure bound until a round begun after the pulse ends
+    forced_at = pulse_cycle + longint'(fc_bound[1]);
+    xon_first = 0;
+    xon_cycles = 0;
+    words_max = 0;
+    while (!(g_oob.oob.last_good_start[1] > pulse_cycle)) begin
+      @(negedge clk);
+      if (cycle - pulse_cycle > 6 * round_cycles)
+        fail_now("no good round from side b reached the model within six rounds of the pulse");
+      if (cycle == forced_at)
+        for (int c = 0; c < AZD_PKT_CHANNELS; c++) words_at[c] = packer_words(0, c);
+      if (cycle >= forced_at && sched_xon[0][AZD_PKT_CHANNELS-1:0] != '0) begin
+        if (xon_first == 0) xon_first = cycle;
+        xon_cycles++;
+      end
+    end
+    for (int c = 0; c < AZD_PKT_CHANNELS; c++) begin
+      words = packer_words(0, c) - words_at[c];
+      if (words > words_max) words_max = words;
+      if (words > xoff_bound_words)
+        tb_error($sformatf("side a channel %0d: %0d data words left the packer between cycle %0d and the good round, bound %0d",
+                           c, words, forced_at, xoff_bound_words));
+    end
+    $display("short reset: XOFF required from cycle %0d to cycle %0d, good round begun at cycle %0d; XON seen in %0d of those cycles%0s, at most %0d data words of a channel left the packer",
+             forced_at, cycle, g_oob.oob.last_good_start[1], xon_cycles,
+             xon_first == 0 ? "" : $sformatf(" from cycle %0d", xon_first), words_max);
+    if (xon_cycles != 0)
+      tb_error($sformatf("side a scheduler at XON in %0d cycles from cycle %0d, before a good round after the fc_rx_rst_n pulse",
+                         xon_cycles, xon_first));
+
+    // the good round sets the states within the bound, then the background checks resume
+    repeat (fc_bound[1]) @(posedge clk);
+    @(negedge clk);
+    if (sched_xon[0][AZD_PKT_CHANNELS-1:0] != g_oob.oob.good_cal[1])
+      tb_error($sformatf("side a scheduler XON %h, %0d cycles after the good round %h",
+                         sched_xon[0][AZD_PKT_CHANNELS-1:0], fc_bound[1], g_oob.oob.good_cal[1]));
+    hold_link_enable[1] = 1;
+
+    // one failure counted for the pulse, none elsewhere
+    while (cycle - pulse_cycle < 2000) @(posedge clk);
+    counter_read(0, AZD_CNT_OOB_CRC4, count);
+    $display("short reset: side a OOB_CRC4 %0d at cycle %0d, 2000 cycles after the pulse", count, cycle);
+    if (count != 1) tb_error($sformatf("side a OOB_CRC4 reads %0d after the fc_rx_rst_n pulse, expected 1", count));
+    expect_counter(1, AZD_CNT_OOB_CRC4, "OOB_CRC4", 0);
+    if (g_oob.oob.bad_rounds[0] != bad_before[0] || g_oob.oob.bad_rounds[1] != bad_before[1])
+      fail_now("the out-of-band model saw a failed round, so the pulse was not the only failure");
+
+    repeat (4000) @(posedge clk);
+    feeder_stop = 1;
+    repeat (2000) @(posedge clk);
+    c2c_drain(300000);
+    for (int s = 0; s < 2; s++) expect_counter(s, AZD_CNT_ERR_PKTS, "ERR_PKTS", 0);
+    c2c_finish();
+  endtask
+
   // test selection within the C2C build
   initial begin
     if (!(selected("selftest_oob") || selected("top_c2c_smoke") || selected("top_c2c_rate_uniform") || selected("top_c2c_rate_64") ||
           selected("top_c2c_errors") || selected("top_c2c_channel_repeat") ||
           selected("top_c2c_oob_faults") || selected("top_c2c_reset_domains") ||
           selected("top_c2c_sink_stall") || selected("top_c2c_lane_fail") ||
-          selected("top_c2c_fc_loop")))
+          selected("top_c2c_fc_loop") || selected("top_c2c_fc_rx_reset_short")))
       fail_now($sformatf("unknown test %s for the C2C build", test_name));
   end
 
@@ -923,6 +1061,7 @@ if (BUILD == AZD_BUILD_C2C) begin : g_c2c_tests
   initial if (selected("top_c2c_sink_stall")) test_c2c_sink_stall();
   initial if (selected("top_c2c_lane_fail")) test_c2c_lane_fail();
   initial if (selected("top_c2c_fc_loop")) test_c2c_fc_loop();
+  initial if (selected("top_c2c_fc_rx_reset_short")) test_c2c_fc_rx_reset_short();
 
 end
 `endif
