@@ -91,6 +91,12 @@ module azd_phy_model
   int aim_bit[LANES];
   int aimed_flips;
 
+  // a CRC24 bit of every burst, idle or link word with the reset-calendar bit, so that no calendar
+  // round passes while the other words do; the diagnostic CRC32 is kept whole
+  localparam int CalDamageBit = 16;
+  bit cal_damage;
+  longint unsigned cal_damaged;
+
   // link words of the types in the mask damaged on an armed lane, until a word of the stop type passes
   bit link_damage[LANES];
   bit [15:0] link_damage_mask;
@@ -189,6 +195,8 @@ module azd_phy_model
       link_damaged[l] = 0;
     end
     aimed_flips = 0;
+    cal_damage = 0;
+    cal_damaged = 0;
     link_damage_mask = '0;
     link_damage_stop = '0;
     rx_data = '0;
@@ -709,6 +717,13 @@ module azd_phy_model
             for (int l = 0; l < LANES; l++) aim_kind[l] = AimNone;
           aim_kind[lane] = AimNone;
           aimed_flips++;
+          flips[lane]++;
+        end
+        if (cal_damage && scrambled && block[65:64] == AZD_FRM_CTRL && plain[63] &&
+            plain[AZD_CW_RSTCAL]) begin
+          plain[CalDamageBit] ^= 1'b1;
+          rt_dirty[lane] = 1;
+          cal_damaged++;
           flips[lane]++;
         end
         if (link_damage[lane] && scrambled && block[65:64] == AZD_FRM_CTRL &&

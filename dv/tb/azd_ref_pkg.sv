@@ -133,6 +133,10 @@ package azd_ref_pkg;
     int errors;
     int max_reports;
 
+    // flagged packets as delivered, kept for tests that predict each one
+    bit log_flagged = 0;
+    azd_pkt flagged_log[Directions][$];
+
     // egress transfer shape: each burst seen on the transmit lanes leaves as ceil(n / 16) transfers, all but
     // the last of 16 words; only in runs without replay or reset
     bit shape_check;
@@ -494,6 +498,7 @@ package azd_ref_pkg;
     function void deliver(int dir, int channel, azd_pkt got, bit flagged, longint unsigned now);
       azd_pkt head;
       cycle = now;
+      if (flagged && log_flagged) flagged_log[dir].push_back(got);
       if (c2c) begin
         deliver_c2c(dir, channel, got, flagged);
         return;
