@@ -916,7 +916,7 @@ initial begin
       ) || selected(
           "top_ack_window"
       ) || axi_test_selected() || fault_selected() || counters_selected() ||
-          review_selected() || fence_test_selected()))
+          review_selected() || fence_test_selected() || recovery_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 

@@ -297,5 +297,6 @@ module tb
   `include "azd_tb_tests.svh"
   `include "azd_tb_tests_link.svh"
   `include "azd_tb_tests_review.svh"
+  `include "azd_tb_tests_recovery.svh"
 
 endmodule
