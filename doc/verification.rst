@@ -22,7 +22,9 @@ models:
   inversion bit, damaged scrambler-state words and diagnostic CRC32 errors).
   A single bit flip can also be aimed at a data word chosen by its content
   before it reaches the model, at the next burst or idle word of a lane, or
-  at the next burst or idle word with the reset-calendar bit set;
+  at the next burst or idle word with the reset-calendar bit set, and a
+  CRC24 bit of every burst, idle or link word with that bit can be flipped
+  for as long as a test asks, with the diagnostic CRC32 kept whole;
 * AXI4-Stream source and sink models per port, with random TVALID and TREADY
   gaps, random ``chan_ready`` patterns and stalled channels;
 * AXI4 master and slave models with random IDs, lengths, sizes and delays,
@@ -199,9 +201,24 @@ top_random_init            random initial contents of unreset      invariants
 top_reset_side             one side reset mid-traffic, then an     SLVERR and error flags as
                            access on every port in the first       predicted, new epoch
                            cycle after reset
+top_reset_midburst         side b sends 1000 to 3000-byte packets  traffic to a resumes, the rest of
+                           on random channels; side a is reset     the burst cut at b's packer is not
+                           for 10 cycles after a beat of b's       delivered, the later bursts of
+                           packer that leaves 17, 5 or 28 data     each packet b had started form
+                           words in its burst (seeds 1 to 3) and   exactly one flagged packet, every
+                           writes CTRL 0x4, METAFRAME 256 and      packet not started arrives whole,
+                           CTRL 0x5 in its first cycles after      RETRAIN 0 at a and at most 1 at b
+                           reset
 top_c2c_reset_domains      each C2C reset domain alone mid-        forced XOFF and recovery, no loss
                            traffic, then an access in the first
                            cycle after each reset
+top_c2c_fc_rx_reset_short  fc_rx_rst_n of side a low for 800 ps    OOB_CRC4 1 at a, every packet
+                           from 200 ps after a rising edge of      channel XOFF at a's scheduler from
+                           clk, with no fc_clk or fc_rx_clk edge   the failure bound until a round
+                           from that edge until 1.2 ns after the   begun after the pulse has ended,
+                           assertion, traffic both ways, four      at most 128 data words of a
+                           seeds                                   channel leave a's packer
+                                                                   meanwhile, no loss or flag
 top_rate_1518              all channels, 1518-byte packets at      no deadlock, rate reported
                            full load, some sinks stalled
 top_rate_uniform           all channels, uniform 64 to 1518 bytes  92% with all sinks ready
@@ -333,6 +350,16 @@ top_reverse_stuck_stall    a lane of b to a sticks while every     side a holds 
                                                                    no loss
 top_threshold_errors       a stalled sink holds a pool near its    no overflow, POOL_GUARD zero
                            threshold while error bursts hit
+top_guard_no_attempt       every m0_axis sink of side b holds      POOL_GUARD 9 or more,
+                           TREADY low while side a sends 1000 to   LINK_STATUS.ATTEMPTS of b always
+                           1518-byte packets on every channel of   0, RETRAIN 0 at b, and at a 0 on
+                           slice 0, with POOL_THRESH XOFF 500 and  the clean link or only after eight
+                           XON 480 (+guard_case=thresh), or at     attempts of its own on the damaged
+                           the reset thresholds with CAL_TIMEOUT   one, every packet delivered once,
+                           65535 at side a, random traffic from b  in order and unchanged after the
+                           and every calendar round from b         sinks resume
+                           failing CRC24 for 12,000 cycles from
+                           250 rows on (+guard_case=calendar)
 top_eight_failures         every payload word of one direction     RETRAIN 1 and at least eight
                            damaged until eight attempts force a    replays, the 8-lane map after the
                            retrain with AXI in flight, then a lane retrain, no SLVERR, nothing lost
