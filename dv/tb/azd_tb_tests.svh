@@ -918,7 +918,8 @@ initial begin
           "top_ack_window"
       ) || axi_test_selected() || fault_selected() || counters_selected() || rx_errors_selected() ||
           review_selected() || fence_test_selected() || recovery_selected() ||
-          cpl_test_selected() || settings_selected() || repair_b_selected()))
+          cpl_test_selected() || settings_selected() || repair_b_selected() ||
+          repair_a_selected()))
     fail_now($sformatf("unknown test %s", test_name));
 end
 

@@ -298,6 +298,7 @@ module tb
   `include "azd_tb_tests_link.svh"
   `include "azd_tb_tests_review.svh"
   `include "azd_tb_tests_recovery.svh"
+  `include "azd_tb_tests_repair_a.svh"
   `include "azd_tb_tests_settings.svh"
 
 endmodule
