@@ -463,6 +463,33 @@ named in its test list line, and any other failure of its run fails
   are proved unbounded at 2 channels and 8 list entries only, because the
   induction did not finish within minutes at 16 entries or 4 channels. At
   full size the bound checker checks them in simulation.
+- A side that reaches UP before the far side sends its SEQ_SYNC while the
+  far transmitter still ignores requests. It is repeated as a RETRY_REQUEST
+  after RETRY_TIMEOUT (512 cycles), which costs one replay, one attempt and
+  512 cycles without traffic after every bring-up that ends this way.
+- While a completer presents an old request that its memory holds, the link
+  direction toward it carries nothing (doc/retry.rst, Completer hold). With
+  RETRY_TIMEOUT 0 a hold longer than eight acknowledge timeouts retrains the
+  far transmitter. A SEQ_SYNC sent when the hold ends can cross a
+  REPLAY_START already in flight and cost one attempt. The rule that the
+  completer starts no address while a new generation is pending matters
+  only when an address register is free in that cycle, and no test builds
+  that case, so a fault that drops the rule passes every test.
+- `top_one_way_fail` seed 1 prints a time to the last ended transaction of
+  176 cycles beside a bound of 174 and passes. The test's deadline and its
+  figure are not taken from the same cycle, and which of the two is wrong
+  has not been traced.
+- The beat-error injection of the PHY model (third burst word, burst word
+  made idle) needs zero skew and the full map, so those errors are not
+  tested in the 8-lane map.
+- The settings-change tests accept either the old or the new BURST setting
+  for 2,000 cycles after each write, and the scheduler checker compares
+  bursts with the engine's own BurstMax input, so a wrong BurstMax upstream
+  of the engine is caught only by the testbench's split check.
+- The bring-up bound with dead lanes (doc/operation.rst) holds only when
+  every live lane has block lock by the end of the 16-metaframe wait.
+  Block lock has no hard time limit, because the slip search depends on the
+  data.
 - The live-value table of `azd_rx_lists` (2048 x 2 bits with three write
   ports) is built of flip-flops, 26,797 cells per slice.
 - The reset RETRY.UNACK_LIMIT of 184 leaves 17 beats over the longest
