@@ -476,9 +476,8 @@ named in its test list line, and any other failure of its run fails
   only when an address register is free in that cycle, and no test builds
   that case, so a fault that drops the rule passes every test.
 - `top_one_way_fail` seed 1 prints a time to the last ended transaction of
-  176 cycles beside a bound of 174 and passes. The test's deadline and its
-  figure are not taken from the same cycle, and which of the two is wrong
-  has not been traced.
+  176 cycles beside a bound of 174 and passes. Whether the test or the
+  design is at fault has not been traced.
 - The beat-error injection of the PHY model (third burst word, burst word
   made idle) needs zero skew and the full map, so those errors are not
   tested in the 8-lane map.
