@@ -507,10 +507,10 @@ top_framing_count_all    framing bits 00 or 11 on one sync,      FRAMING rises b
                          scrambler-state, diagnostic or payload  also for two lanes whose damaged
                          block of one lane of the receive map,   blocks reach the receiver in one
                          both values, both directions, then the  cycle, no lock loss, degrade or
-                         same kinds on two lanes in one row, and retrain, no loss
-                         in D2D on every kind of block of the
-                         block-locked lanes outside the 8-lane
-                         map after a degrade, both builds
+                         same kinds on two lanes in one row,     retrain, no loss
+                         and in D2D on every kind of block of
+                         the block-locked lanes outside the
+                         8-lane map after a degrade, both builds
 top_beat_error_count     a control word rewritten with a         exactly one receive error counter
                          matching CRC24: in C2C a burst word     rises by one per event, in D2D a
                          made an idle word, so its data follows  replay and no loss or duplicate, in
