@@ -510,7 +510,8 @@ top_framing_count_all    framing bits 00 or 11 on one sync,      FRAMING rises b
                          same kinds on two lanes in one row,     retrain, no loss
                          and in D2D on every kind of block of
                          the block-locked lanes outside the
-                         8-lane map after a degrade, both builds
+                         8-lane map after a degrade, in both
+                         builds
 top_beat_error_count     a control word rewritten with a         exactly one receive error counter
                          matching CRC24: in C2C a burst word     rises by one per event, in D2D a
                          made an idle word, so its data follows  replay and no loss or duplicate, in
