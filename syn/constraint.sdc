@@ -72,8 +72,8 @@ if {[has_port fc_rx_clk]} {
 # fc_rx_clk the data register and the request are launched by the same edge,
 # and the data is captured two core clocks after the request is synchronized,
 # so one core period keeps the data ahead of the request with margin. The
-# receive-domain reset into its core synchronizer and the acknowledge back
-# into fc_rx_clk are bounded the same way.
+# receive-domain reset flag into its core synchronizer and the acknowledge
+# back into fc_rx_clk are bounded the same way.
 set core_clocks [get_clocks -quiet core_clk]
 set fc_clocks [concat $fc_tx_clocks $fc_rx_clocks]
 if {[llength $fc_tx_clocks] > 0 && [llength $fc_rx_clocks] > 0} {
@@ -135,9 +135,10 @@ if {[has_port fc_tx_clk] && [has_port fc_clk]} {
   lappend fc_out_names fc_tx_data fc_tx_sync
 }
 
-# Domain resets are released through their own reset synchronizers. The
-# receive-domain reset is also sampled by a synchronizer on the core clock,
-# which the maximum delay from fc_rx_clk above covers.
+# Domain resets are released through their own reset synchronizers. The core
+# sees a receive-domain reset through a flag register that the domain's reset
+# synchronizer clears, sampled by a synchronizer on the core clock, which the
+# maximum delay from fc_rx_clk above covers.
 if {[has_port fc_clk] && [has_port fc_rst_n]} {
   set_input_delay -max $io_max -clock fc_clk [get_ports fc_rst_n]
   set_input_delay -min $in_min -clock fc_clk [get_ports fc_rst_n]

@@ -725,6 +725,8 @@ module azd_phy_model
       kind = plain[AZD_CW_KIND_HI:AZD_CW_KIND_LO];
     end
     if (kind inside {AZD_CW_BURST, AZD_CW_BURST_SOP}) beat_bursts++;
+  endfunction
+
   // arm one beat fault: ThirdBurst turns the first idle word after the second burst word of a row
   // into a burst word, IdleData turns a burst word followed by data in its row into an idle word,
   // and IdleAtEnd does so to a burst word that ends a beat when the next row starts with data. Beats
