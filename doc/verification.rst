@@ -503,10 +503,10 @@ top_framing_errors       phases of framing bits 00 and 11,       FRAMING, UNKNOW
                          reserved EOP_Format with a good CRC24,  equal to the blocks injected, a
                          and the inversion bit flipped on data   replay per phase, CRC32 as
                          and control words                       predicted
-top_framing_count_all    framing bits 00 or 11 on one sync,      FRAMING rises by one per event,
-                         scrambler-state, diagnostic or payload  also for two lanes whose damaged
-                         block of one lane of the receive map,   blocks reach the receiver in one
-                         both values, both directions, then the  cycle, no lock loss, degrade or
+top_framing_count_all    framing bits 00 or 11 on one sync,      FRAMING rises by one per damaged
+                         scrambler-state, diagnostic or payload  block, so by two for two lanes
+                         block of one lane of the receive map,   damaged in one row, no lock loss,
+                         both values, both directions, then the  degrade or
                          same kinds on two lanes in one row,     retrain, no loss
                          and in D2D on every kind of block of
                          the block-locked lanes outside the

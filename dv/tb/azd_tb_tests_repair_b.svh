@@ -386,9 +386,11 @@ task automatic framing_event(int direction, int lane_list[$], int kind, bit ones
   framing_blocks += lane_list.size();
   $display("framing: %s, %s block with framing %s,%s, side %s FRAMING %0d to %0d", where, block_name(kind),
            ones ? "11" : "00", text, rx == 0 ? "a" : "b", count_start, count_end);
-  if (count_end - count_start != 1)
-    check_fail($sformatf("%s: FRAMING of side %0d rose by %0d for framing %s on the %s block of lanes %p, expected 1",
-                         where, rx, count_end - count_start, ones ? "11" : "00", block_name(kind), lane_list));
+  // FRAMING counts blocks, so two lanes damaged in one row count two
+  if (count_end - count_start != lane_list.size())
+    check_fail($sformatf("%s: FRAMING of side %0d rose by %0d for framing %s on the %s block of lanes %p, expected %0d",
+                         where, rx, count_end - count_start, ones ? "11" : "00", block_name(kind), lane_list,
+                         lane_list.size()));
 endtask
 
 // the three framing word kinds with both values on lanes of the receive map, then blocks of two lanes in
