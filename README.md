@@ -200,46 +200,46 @@ removal slack and on any unclocked register pin, unconstrained endpoint,
 port without a delay or clock port without a clock, each counted by
 OpenSTA's `check_setup` and printed in `synth_timing.txt`.
 
-`make synth SYN_TOP=azd_d2d_top` (commit 4a08035, RTL as in bc196d0) maps
-1,550,750 cells, 584 of them RAM macros, in 362,983 µm², and passes. With
-5,179 reset tree buffers, the worst setup slack is +335 ps and the total
-negative slack 0 at the slow corner, recovery included. The worst recovery
-slack is +2,443 ps at the slow corner and the worst removal slack +116 ps
-at the fast corner. Every count of `check_setup` is 0. The worst path runs
-from the current channel register of a scheduler engine (`sch_cur_q`) to
-the record registers of transmit queue 0. The slacks in the table are the
-worst over the endpoints of each unit, setup over data pins and outputs and
-recovery over asynchronous pins, each the worse of the two corners. The
-cells per unit are those of an earlier run on commit 3ef4be4 (1,791,602
-cells in all), timed at 2,780 ps by the earlier script, which left out
-every path from a reset synchronizer. That run also predates the current
-packer, whose datapath was rebuilt afterwards to 50,458 cells alone.
+`make synth SYN_TOP=azd_d2d_top` (commit 00da044) maps 1,538,998 cells,
+584 of them RAM macros, in 362,141 µm², and passes. With 5,181 reset tree
+buffers, the worst setup slack is +236 ps and the total negative slack 0
+at the slow corner, recovery included. The worst recovery slack is +2,443
+ps at the slow corner and the worst removal slack +110 ps at the fast
+corner. Every count of `check_setup` is 0. The worst path runs from the
+candidate register of a scheduler engine (`sch_cand_q`) to the record
+registers of transmit queue 0. The slacks in the table are the worst over
+the endpoints of each unit, setup over data pins and outputs and recovery
+over asynchronous pins, each the worse of the two corners. The cells per
+unit are those of an earlier run on commit 3ef4be4 (1,791,602 cells in
+all), timed at 2,780 ps by the earlier script, which left out every path
+from a reset synchronizer. That run also predates the current packer, whose
+datapath was rebuilt afterwards to 50,458 cells alone.
 
 | D2D unit | Cells (3ef4be4) | Worst setup slack | Worst recovery slack |
 | --- | --- | --- | --- |
-| `u_msg`, doorbell unit with its buffer | 245,111 (buffer alone) | +1266 ps | +2477 ps |
-| `u_axi_cpl` | 172,830 | +1102 ps | +2477 ps |
+| `u_msg`, doorbell unit with its buffer | 245,111 (buffer alone) | +1224 ps | +2477 ps |
+| `u_axi_cpl` | 172,830 | +1142 ps | +2477 ps |
 | `u_lane_tx`, 16 lanes | 127,353 | +2064 ps | +2443 ps |
-| `u_lane_rx`, 16 lanes | 118,192 | +1672 ps | +2443 ps |
-| `u_rx_reasm0`, `u_rx_reasm1` | 118,180 and 118,073 | +871 and +951 ps | +2476 and +2477 ps |
-| `u_axi_req` | 114,967 | +538 ps | +2457 ps |
-| `u_tx_sched` | 86,049 | +777 ps | +2457 ps |
-| `u_rsp_buf` | 85,629 | +660 ps | +2477 ps |
-| `u_rsp_txq` | 71,979 | +538 ps | +2477 ps |
-| `u_tx_queue0`, `u_tx_queue1` | 71,001 and 71,001 | +335 and +335 ps | +2477 and +2477 ps |
-| `u_burst_pack` | 63,934 | +666 ps | +2443 ps |
-| `u_ctrl_stamp` | 62,823 | +1401 ps | +2443 ps |
-| `u_rx_commit` | 61,660 | +1836 ps | +2475 ps |
-| `u_rx_parse` | 57,791 | +1382 ps | +2443 ps |
-| `u_deskew` | 39,779 | +1787 ps | +2476 ps |
-| `u_retry_tx` | 37,022 | +1301 ps | +2447 ps |
-| `u_lane_map_tx` | 36,235 | +1782 ps | +2448 ps |
-| `u_regs` | 13,024 | +989 ps | +2450 ps |
+| `u_lane_rx`, 16 lanes | 118,192 | +1634 ps | +2443 ps |
+| `u_rx_reasm0`, `u_rx_reasm1` | 118,180 and 118,073 | +844 and +922 ps | +2477 and +2477 ps |
+| `u_axi_req` | 114,967 | +466 ps | +2457 ps |
+| `u_tx_sched` | 86,049 | +749 ps | +2457 ps |
+| `u_rsp_buf` | 85,629 | +677 ps | +2477 ps |
+| `u_rsp_txq` | 71,979 | +466 ps | +2477 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,001 and 71,001 | +236 and +236 ps | +2477 and +2477 ps |
+| `u_burst_pack` | 63,934 | +646 ps | +2443 ps |
+| `u_ctrl_stamp` | 62,823 | +1384 ps | +2445 ps |
+| `u_rx_commit` | 61,660 | +1827 ps | +2457 ps |
+| `u_rx_parse` | 57,791 | +1337 ps | +2446 ps |
+| `u_deskew` | 39,779 | +1749 ps | +2472 ps |
+| `u_retry_tx` | 37,022 | +1301 ps | +2446 ps |
+| `u_lane_map_tx` | 36,235 | +1746 ps | +2444 ps |
+| `u_regs` | 13,024 | +1031 ps | +2451 ps |
 | `u_fc` | 8,646 | +1770 ps | +2457 ps |
-| `u_retry_rx` | 5,480 | +2056 ps | +2457 ps |
-| `u_link_mgr` | 4,127 | +1740 ps | +2448 ps |
-| top, its own logic | | +556 ps | |
-| total | 1,791,602 (1,550,750 on 4a08035) | +335 ps | +2443 ps |
+| `u_retry_rx` | 5,480 | +1513 ps | +2457 ps |
+| `u_link_mgr` | 4,127 | +1729 ps | +2445 ps |
+| top, its own logic | | +575 ps | +2475 ps |
+| total | 1,791,602 (1,538,998 on 00da044) | +236 ps | +2443 ps |
 
 In the run on 3ef4be4 the doorbell buffer (`u_msg_buf`) was 16 banks of 32 x 64 bits.
 Each bank was below the 4,096 bits from which the RAM wrapper uses a macro,
@@ -275,41 +275,42 @@ merged instances got 85% (D2D) and 71% (C2C) of a core.
 The mapping time goes mostly to a few large modules: about 4 minutes for
 each CRC24 beat module, 8 minutes for `azd_rx_lists` and 4 minutes for the
 request buffer of the completer. The timing step (`syn/timing.tcl`) took a
-further 24 minutes and 7 GB for the D2D top with the earlier script, and 7
-minutes for the C2C top with the present one.
+further 24 minutes and 7 GB for the D2D top with the earlier script. On
+commit 00da044 `make synth` took 29 minutes for the D2D top and 25 minutes
+for the C2C top, timing included, while other jobs ran.
 
-`make synth SYN_TOP=azd_c2c_top` (commit 84ca9ba, RTL as in bc196d0) maps
-875,006 cells, 464 of them RAM macros, in 237,722 µm², and passes. With
-3,661 reset tree buffers, the worst setup slack is +378 ps and the total
-negative slack 0 at the slow corner, recovery included. The worst recovery
-slack is +2,465 ps at the slow corner and the worst removal slack +38 ps at
-the fast corner. Every count of `check_setup` is 0. The worst path runs from
-the current channel register of a scheduler engine (`sch_cur_q`) to the
-record registers of transmit queue 0. The worst path into or out of an
-out-of-band clock, from `fc_rx_rst_n` into its synchronizer, keeps 1,914 ps
-of its one-period maximum delay. Without the reset tree the core reset
-synchronizer drove 54,608 loads through one inverter, and recovery failed
-by 29,360 ps. The cells per unit in the table below are those of the run on
-commit 3ef4be4 (893,127 cells in all), and the slacks those of the run on
-84ca9ba, setup over data pins and outputs and recovery over asynchronous
-pins, each the worse of the two corners.
+`make synth SYN_TOP=azd_c2c_top` (commit 00da044) maps 876,740 cells, 464
+of them RAM macros, in 237,995 µm², and passes. With 3,662 reset tree
+buffers, the worst setup slack is +372 ps and the total negative slack 0 at
+the slow corner, recovery included. The worst recovery slack is +2,465 ps
+at the slow corner and the worst removal slack +38 ps at the fast corner.
+Every count of `check_setup` is 0. The worst path runs from the candidate
+register of a scheduler engine (`sch_cand_q`) to the record registers of
+transmit queue 0. The out-of-band outputs FC_DATA and FC_SYNC keep 1,153 ps
+of setup slack against the launch window, and the worst crossing between
+the core and an out-of-band clock, the handshake acknowledge into its
+synchronizer, keeps 2,561 ps of its one-period maximum delay. The cells per
+unit in the table below are those of the run on commit 3ef4be4 (893,127
+cells in all), and the slacks those of the run on 00da044, setup over data
+pins and outputs and recovery over asynchronous pins, each the worse of the
+two corners.
 
-| C2C unit | Cells | Worst setup slack | Worst recovery slack |
+| C2C unit | Cells (3ef4be4) | Worst setup slack | Worst recovery slack |
 | --- | --- | --- | --- |
-| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +967 and +920 ps | +2494 and +2498 ps |
-| `u_tx_sched` | 85,343 | +788 ps | +2477 ps |
-| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +378 and +378 ps | +2498 and +2498 ps |
-| `u_rx_commit` | 65,948 | +1576 ps | +2498 ps |
-| `u_burst_pack` | 64,429 | +617 ps | +2465 ps |
+| `u_rx_reasm0`, `u_rx_reasm1` | 121,239 and 120,983 | +895 and +849 ps | +2495 and +2498 ps |
+| `u_tx_sched` | 85,343 | +736 ps | +2476 ps |
+| `u_tx_queue0`, `u_tx_queue1` | 71,553 and 71,553 | +372 and +372 ps | +2498 and +2498 ps |
+| `u_rx_commit` | 65,948 | +1615 ps | +2479 ps |
+| `u_burst_pack` | 64,429 | +628 ps | +2465 ps |
 | `u_lane_tx`, 8 lanes | 64,309 | +1948 ps | +2465 ps |
-| `u_ctrl_stamp` | 61,887 | +1107 ps | +2469 ps |
-| `u_lane_rx`, 8 lanes | 58,800 | +1666 ps | +2465 ps |
-| `u_rx_parse` | 57,361 | +1363 ps | +2466 ps |
-| `u_lane_map_tx` | 17,828 | +2410 ps | +2471 ps |
-| `u_regs` | 13,065 | +937 ps | +2473 ps |
-| `u_deskew` | 11,929 | +1952 ps | +2498 ps |
-| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +590 ps | +2472 ps |
-| total | 893,127 (875,006 on 84ca9ba) | +378 ps | +2465 ps |
+| `u_ctrl_stamp` | 61,887 | +1031 ps | +2465 ps |
+| `u_lane_rx`, 8 lanes | 58,800 | +1536 ps | +2465 ps |
+| `u_rx_parse` | 57,361 | +1384 ps | +2465 ps |
+| `u_lane_map_tx` | 17,828 | +2410 ps | +2473 ps |
+| `u_regs` | 13,065 | +1075 ps | +2472 ps |
+| `u_deskew` | 11,929 | +1933 ps | +2495 ps |
+| `u_fc`, `u_oob_fc_rx`, `u_oob_fc_tx`, `u_link_mgr`, top | 6,865 | +568 ps | +2472 ps |
+| total | 893,127 (876,740 on 00da044) | +372 ps | +2465 ps |
 
 ### Place and route
 
@@ -331,33 +332,33 @@ units is timed in the synthesis of the tops. A unit above
 results go to the flow variant `pnr_size`. The lanes of both builds share one
 module, and so do the two transmit queues and the two reassembly slices, so
 each is laid out once. Cells exclude fill, decap and tap cells, and the area
-is the core area of the floorplan. Each row passed every check of
-`syn/signoff.tcl` of its commit. The runs of commit c16b176 were constrained
-at 2,780 ps and predate the constraint coverage checks.
+is the core area of the floorplan. Every row is a run on commit 00da044
+that passed every check of `syn/signoff.tcl`.
 
 | Unit | Parameters | Cells | Core area | WC setup | WC hold | BC setup | BC hold | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `azd_lane_tx`, every lane of both builds | `LANE` 0 | 7,622 | 2,500 µm² | +1211 ps | +42 ps | +1575 ps | +27 ps | `make pnr PNR_UNITS=azd_lane_tx` (commit c719251) |
-| `azd_lane_rx`, every lane of both builds | `LANE` 0 | 6,200 | 2,210 µm² | +1426 ps | +28 ps | +1749 ps | +25 ps | `make pnr PNR_UNITS=azd_lane_rx` (commit c16b176) |
-| `azd_retry_rx` | D2D | 6,570 | 1,990 µm² | +842 ps | +27 ps | +986 ps | +31 ps | `make pnr PNR_UNITS=azd_retry_rx` (commit c16b176, before the requester generation was added to the unit) |
-| `azd_link_mgr` | D2D, 16 lanes | 2,925 | 707 µm² | +1283 ps | +35 ps | +1645 ps | +28 ps | `make pnr PNR_UNITS=azd_link_mgr` (commit 631467d) |
-| `azd_oob_fc_tx` | C2C only | 843 | 281 µm² | +875 ps | +36 ps | +1107 ps | +5 ps | `make pnr PNR_UNITS=azd_oob_fc_tx` (commit 4a08035) |
-| `azd_oob_fc_rx` | C2C only | 1,174 | 448 µm² | +1759 ps | +3 ps | +1861 ps | +16 ps | `make pnr PNR_UNITS=azd_oob_fc_rx` (commit d253d2d) |
+| `azd_lane_tx`, every lane of both builds | `LANE` 0 | 7,622 | 2,500 µm² | +1211 ps | +42 ps | +1575 ps | +27 ps | `make pnr PNR_UNITS=azd_lane_tx` |
+| `azd_lane_rx`, every lane of both builds | `LANE` 0 | 6,276 | 2,220 µm² | +1395 ps | +24 ps | +1683 ps | +27 ps | `make pnr PNR_UNITS=azd_lane_rx` |
+| `azd_retry_rx` | D2D | 6,625 | 1,850 µm² | +743 ps | +39 ps | +988 ps | +38 ps | `make pnr PNR_UNITS=azd_retry_rx` |
+| `azd_link_mgr` | D2D, 16 lanes | 2,925 | 707 µm² | +1283 ps | +35 ps | +1645 ps | +28 ps | `make pnr PNR_UNITS=azd_link_mgr` |
+| `azd_oob_fc_tx` | C2C only | 843 | 281 µm² | +875 ps | +36 ps | +1107 ps | +5 ps | `make pnr PNR_UNITS=azd_oob_fc_tx` |
+| `azd_oob_fc_rx` | C2C only | 1,179 | 448 µm² | +1766 ps | +4 ps | +1863 ps | +17 ps | `make pnr PNR_UNITS=azd_oob_fc_rx` |
+| `azd_rx_commit_scan`, sub-unit of `azd_rx_commit` | C2C and D2D | 8,326 | 3,043 µm² | +1069 ps | +16 ps | +1567 ps | +21 ps | `make pnr PNR_UNITS=azd_rx_commit_scan` |
+| `azd_regs` | D2D | 14,222 | 3,873 µm² | +246 ps | +49 ps | +665 ps | +39 ps | `make pnr PNR_UNITS=azd_regs` |
 
-The units below have not been run through the flow yet. Their cells are
+The units below have not been run through the flow, for lack of machine
+time in this release, which went to the units above. Their cells are
 those of the C2C synthesis (commit c16b176) where the unit is part of C2C,
 and of the D2D synthesis (commit 3ef4be4) otherwise.
 
 | Unit | Parameters | Cells after synthesis | Run |
 | --- | --- | --- | --- |
 | `azd_fc` | D2D | 8,646 | `make pnr PNR_UNITS=azd_fc` |
-| `azd_regs` | D2D | 13,024 | `make pnr PNR_UNITS=azd_regs` |
 | `azd_deskew` | 8 lanes (16 lanes: 39,779 cells) | 10,379 and 8 deskew lanes of 147 | `make pnr PNR_UNITS=azd_deskew` |
 | `azd_lane_map_tx` | 16 lanes | 36,235 | `make pnr PNR_UNITS=azd_lane_map_tx` |
 | `azd_retry_tx` | D2D | 37,022 | `make pnr PNR_UNITS=azd_retry_tx` |
 | `azd_link_mgr` | C2C, 8 lanes | 1,293 | `make pnr PNR_UNITS=azd_link_mgr:c2c` |
 | `azd_fc` | C2C | 3,617 | `make pnr PNR_UNITS=azd_fc:c2c` |
-| `azd_rx_commit_scan`, sub-unit of `azd_rx_commit` | C2C and D2D | 7,867 | `make pnr PNR_UNITS=azd_rx_commit_scan` |
 | `azd_regs` | C2C | 13,065 | `make pnr PNR_UNITS=azd_regs:c2c` |
 | `azd_rx_egress`, sub-unit of `azd_rx_reasm` | | 14,978 | `make pnr PNR_UNITS=azd_rx_egress` |
 | `azd_lane_map_tx` | C2C, 8 lanes | 17,453 | `make pnr PNR_UNITS=azd_lane_map_tx:c2c` |
@@ -483,15 +484,13 @@ a weakness, with its reason.
   case with a replay (doc/flow_control.rst).
 - A skip block with two or more bit errors stays in the stream and costs
   that metaframe on its lane, through a replay.
-- Place and route has passed on the present constraints for `azd_lane_tx`,
-  `azd_link_mgr`, `azd_oob_fc_tx` and `azd_oob_fc_rx` only. `azd_lane_rx` and
-  `azd_retry_rx` passed on commit c16b176, at 2,780 ps and before the
-  constraint coverage checks, `azd_retry_rx` also before this release's
-  changes to it. The other units are listed as not run in the place and
-  route tables, and `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`,
-  `azd_rx_lists` and the AXI tunnel units have no configuration below
-  40,000 cells yet, because their size is set by the 16-word beat, which no
-  parameter reduces.
+- Place and route has passed on commit 00da044 for `azd_lane_tx`,
+  `azd_lane_rx`, `azd_retry_rx`, `azd_link_mgr`, `azd_oob_fc_tx`,
+  `azd_oob_fc_rx`, `azd_rx_commit_scan` and `azd_regs` (D2D) only. The
+  other units are listed as not run in the place and route tables, and
+  `azd_tx_queue`, `azd_burst_pack`, `azd_crc24_beat`, `azd_rx_lists` and the
+  AXI tunnel units have no configuration below 40,000 cells yet, because
+  their size is set by the 16-word beat, which no parameter reduces.
 - The out-of-band pin budget allows only 50 ps of board skew. The receiver
   samples each bit on the edge that launches the next one, so the
   transmitter has to hold its data behind FC_CLK by the whole skew and
@@ -499,7 +498,7 @@ a weakness, with its reason.
   `azd_oob_fc_tx` meets its launch minimum of 125 ps with 5 ps of hold slack
   at the fast corner, with its pins placed together and hold repaired to a
   20 ps margin, and does not meet the 350 ps that a board skew of 250 ps
-  would need. The receiver keeps 3 ps of hold slack at the slow corner at
+  would need. The receiver keeps 4 ps of hold slack at the slow corner at
   its input minimum of 50 ps.
 - The release of the core reset is timed at the tops with reset trees
   built before placement, without wire, so the recovery and removal
