@@ -476,9 +476,13 @@ named in its test list line, and any other failure of its run fails
   completer starts no address while a new generation is pending matters
   only when an address register is free in that cycle, and no test builds
   that case, so a fault that drops the rule passes every test.
-- `top_one_way_fail` seed 1 prints a time to the last ended transaction of
-  176 cycles beside a bound of 174 and passes. Whether the test or the
-  design is at fault has not been traced.
+- `top_one_way_fail_2` fails: a write that was open when the failing side
+  raised LINK_FAIL is still open 344 cycles later, against the bound of 163
+  cycles that the requester port gives for its 162 owed beats. The same
+  seed passed on the same RTL with the testbench before this release's new
+  tests, whose random draws differ. Seed 1 passes, but prints a time of 176 cycles to its last ended transaction
+  beside a bound of 174. Whether the test or the requester is at fault has
+  not been traced.
 - The beat-error injection of the PHY model (third burst word, burst word
   made idle) needs zero skew and the full map, so those errors are not
   tested in the 8-lane map.
