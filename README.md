@@ -95,9 +95,8 @@ The test command is `make ci`. It runs:
   gives its reason.
 
 `make ci` starts `make test` first and runs the other stages beside it, and
-prints the test log last. In a fresh clone on an 8-core machine it took 29 minutes
-before the tunnel failure, counter, review and acknowledge-window tests were
-added. The present tree has not been timed as a whole.
+prints the test log last. In a fresh clone on an 8-core machine, shared with
+a synthesis run, it took 35 minutes.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
 `make soak` runs the 500,000-cycle error soak, `make synth` synthesizes and
@@ -430,12 +429,6 @@ a weakness, with its reason. A failing test is listed for the one failure
 named in its test list line, and any other failure of its run fails
 `make test`.
 
-- `top_epoch_wrap` fails: once the epoch of side a is 1 again after eight
-  resets of that side, its requester takes a write response of an earlier
-  epoch with the same number, and the requester's checker stops the run on
-  a write response with no open write. The epoch and the requester
-  generation are three bits each, and the path by which that response
-  survived the eight resets has not been traced.
 - `top_fence_idle_lost` and `top_fence_replay_restart`, the two cases of the
   fence model, stop on a testbench fault: the link-word damage of the PHY
   model acts only on its retimer path, which the test does not enable, so no
@@ -445,14 +438,15 @@ named in its test list line, and any other failure of its run fails
   response that stayed in a replay buffer across seven failures, with no
   exchange completed between any two of them, would be taken as current.
   No test reaches that case.
-- Coverage in `make ci` (97.3% of lines and 98.6% of branches over every
-  unit and top-level bench, 105 of 110 cover points) was measured before
-  this release's tests and exclusions were added, and has not been measured
-  again on the present tree. Three cover points are listed unhit with
-  their reasons in `dv/coverage_known.txt`: the stale REPLAY_START, which no
-  fault test run so far produced, the loss of calendar chunk 0, and the epoch
-  wrapping from 7 to 0, which only the failing `top_epoch_wrap` reaches. The C2C
-  error recovery rules have no cover item (doc/verification.rst).
+- Coverage in `make ci` on the present tree is 99.5% of lines and 98.9% of
+  branches over every unit and top-level bench, and 139 of 140 cover
+  points. The one cover point not hit, a degrade that ends within 1,024
+  cycles of a replay's start, is listed with its reason in
+  `dv/coverage_known.txt`. The C2C error recovery rules have no cover item
+  (doc/verification.rst).
+- `top_epoch_wrap` passes on the present tree. It stopped before this
+  release on a write response of an earlier epoch taken as current after
+  eight resets, and which change ended that has not been traced.
 - The replay proofs of `make formal` are bounded (24 to 40 cycles), with
   the stamp, parser and commit stage replaced by stand-ins, no peer reset and
   no repeated rows. A retrain or freeze is checked only when it comes early
