@@ -95,8 +95,8 @@ The test command is `make ci`. It runs:
   gives its reason.
 
 `make ci` starts `make test` first and runs the other stages beside it, and
-prints the test log last. In a fresh clone on an 8-core machine, shared with
-a synthesis run, it took 35 minutes.
+prints the test log last. In a fresh clone on an 8-core machine it took 30
+minutes.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
 `make soak` runs the 500,000-cycle error soak, `make synth` synthesizes and
