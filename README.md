@@ -477,6 +477,14 @@ named in its test list line, and any other failure of its run fails
   tests, whose random draws differ. Seed 1 passes, but prints a time of 176 cycles to its last ended transaction
   beside a bound of 174. Whether the test or the requester is at fault has
   not been traced.
+- Two threads that read registers through one side's APB master at once
+  were seen to read LINK_STATUS as 0 about every 24 cycles. The cause, in the
+  APB master model or elsewhere, has not been traced, and tests that fork
+  reads on one side have not been checked for it.
+- In Verilator 5.052 a block of the form `always @(sig) x = $realtime;`
+  inside a generate block did not run in a small reproduction. The
+  testbench's other level-sensitive blocks inside generate blocks (such as
+  `g_fc_checks` in `dv/tb/azd_tb_side.sv`) have not been checked for it.
 - The beat-error injection of the PHY model (third burst word, burst word
   made idle) needs zero skew and the full map, so those errors are not
   tested in the 8-lane map.
