@@ -39,6 +39,7 @@ module tb;
   bit knob_slip = 0;
   bit knob_relock = 0;
   bit knob_framing = 0;
+  bit knob_far = 0;
   int slip_bits = 0;
   int flood_hits[$];
   int expect_flood_loss_mf = -1;
@@ -251,9 +252,105 @@ module tb;
   int expect_scr_bad_mf = -1;
   int expect_sync_loss_mf = -1;
 
+  // scrambler-state distance plan, and the receiver's running state as the
+  // specification gives it
+  localparam int FarArmMf = 20;
+  localparam int FarFirstMf = 30;
+  localparam int FarSpacing = 4;
+  logic [57:0] far_damage[int];
+  bit far_bad_expected[int];
+  int far_order[$];
+  int far_last_mf = 0;
+  logic [57:0] far_true;
+  logic [57:0] far_running;
+  int far_misses = 0;
+  bit far_bad = 0;
+  int far_applied = 0;
+  int far_near = 0;
+  int far_loads = 0;
+  int far_reloads = 0;
+  int far_bad_loads = 0;
+  int far_upper = 0;
+  int far_near4_hits[58];
+  int far_load5_hits[58];
+
   function automatic void push_block(input logic [66:0] b);
     for (int i = 66; i >= 0; i--) out_bits.push_back(b[i]);
   endfunction
+
+  // exactly count bits, taken in turn from a shuffled order of all 58
+  function automatic logic [57:0] far_mask(input int count);
+    logic [57:0] mask = '0;
+    int ones = 0;
+    int index;
+    while (ones < count) begin
+      if (far_order.size() == 0) begin
+        for (int i = 0; i < 58; i++) far_order.push_back(i);
+        far_order.shuffle();
+      end
+      index = far_order.pop_front();
+      if (!mask[index]) begin
+        mask[index] = 1'b1;
+        ones++;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Damage the state word as planned, then apply the receiver's rule to it.
+  // The bad state that decides a load is the one before this word.
+  task automatic far_state_word(inout logic [66:0] b);
+    logic [57:0] plain;
+    logic [57:0] damage;
+    logic [57:0] word;
+    int distance;
+    bit loaded;
+    plain = b[66] ? ~b[57:0] : b[57:0];
+    if (ch_mf == 0) far_true = SEED;
+    if (plain != far_true)
+      fail($sformatf("metaframe %0d: state word %h sent, model %h", ch_mf, plain, far_true));
+    if (ch_mf < FarArmMf) begin
+      far_running = far_true;
+      return;
+    end
+    if (ch_mf == FarArmMf && !lrx_mf_lock)
+      fail("not metaframe-locked before the first damaged state word");
+
+    damage = far_damage.exists(ch_mf) ? far_damage[ch_mf] : '0;
+    b[57:0] ^= damage;
+    word = far_true ^ damage;
+    distance = $countones(word ^ far_running);
+    loaded = 0;
+    if (damage != 0) begin
+      far_applied++;
+      mf_damaged[ch_mf] = 1;
+    end
+
+    if (distance == 0) begin
+      far_misses = 0;
+      far_bad = 0;
+    end else begin
+      if (far_bad || distance > 4) begin
+        loaded = 1;
+        far_running = word;
+        if (damage == 0) far_reloads++;
+        else if (distance > 4) far_loads++;
+        else far_bad_loads++;
+      end else far_near++;
+      far_misses++;
+      if (far_misses >= 3 && !far_bad) begin
+        far_bad = 1;
+        far_bad_expected[ch_mf] = 1;
+      end
+    end
+
+    // coverage of the threshold, by bit
+    for (int i = 0; i < 58; i++) begin
+      if (damage[i] && distance == 4 && !loaded) far_near4_hits[i]++;
+      if (damage[i] && distance == 5 && loaded) far_load5_hits[i]++;
+    end
+    if (damage == (58'h3 << 56) && distance == 2 && !loaded) far_upper++;
+  endtask
 
   function automatic logic [66:0] skip_block();
     return {1'b0, 2'b10, SKIP_WORD};
@@ -391,6 +488,19 @@ module tb;
     if (knob_scr && ch_pos == 1 && in_list(scr_hits, ch_mf)) begin
       b[$urandom_range(0, 57)] ^= 1;
       mf_damaged[ch_mf] = 1;
+    end
+
+    // scrambler-state distance cases, and the keystream they leave the receiver with
+    if (knob_far && ch_pos == 1) far_state_word(b);
+    if (knob_far && ch_pos >= 3) begin
+      logic [63:0] wrong;
+      wrong = keystream(far_true) ^ keystream(far_running);
+      if (wrong != 0) begin
+        mf_damaged[ch_mf] = 1;
+        if (is_payload) exp_mask[ch_payload] = wrong;
+      end
+      far_true = scr_advance(far_true);
+      far_running = scr_advance(far_running);
     end
 
     // sync word damage
@@ -735,6 +845,38 @@ module tb;
         scr_hits = '{30, 31, 50, 51, 52};
         expect_scr_bad_mf = 52;
       end
+      "scramblerfar": begin
+        logic [57:0] singles[$];
+        int mf;
+        knob_far = 1;
+
+        // single words: every bit four off and five off, random counts, the top group alone
+        repeat (15) singles.push_back(far_mask(4));
+        far_order.delete();
+        repeat (12) singles.push_back(far_mask(5));
+        repeat (8) begin
+          far_order.delete();
+          singles.push_back(far_mask($urandom_range(6, 58)));
+        end
+        singles.push_back(58'h3 << 56);
+        singles.shuffle();
+        mf = FarFirstMf;
+        foreach (singles[i]) begin
+          far_damage[mf] = singles[i];
+          mf += FarSpacing;
+        end
+
+        // mismatch count: near then far, far then near, then near words into bad state
+        far_damage[mf]   = far_mask(4);
+        far_damage[mf+1] = far_mask(5);
+        mf += 6;
+        far_order.delete();
+        far_damage[mf]   = far_mask($urandom_range(6, 58));
+        far_damage[mf+2] = far_mask(4);
+        mf += 6;
+        for (int i = 0; i < 4; i++) far_damage[mf+i] = far_mask(4);
+        far_last_mf = mf + 5;
+      end
       "sync": begin
         knob_sync = 1;
         // three misses keep the lock, four lose it
@@ -830,6 +972,15 @@ module tb;
     $display(
         "channel: %0d header errors, %0d bit errors, %0d skips added, %0d dropped, %0d one bit off, %0d kept",
         hdr_errors + acq_count, bit_errors, skips_added, skips_dropped, near_skips, kept_skips);
+    if (knob_far)
+      $display(
+          "state words: %0d damaged, %0d near, %0d far, %0d loaded in bad state, %0d reloads",
+          far_applied,
+          far_near,
+          far_loads,
+          far_bad_loads,
+          far_reloads
+      );
 
     expect_true(lrx_blk_lock && lrx_mf_lock, "not locked at the end");
     expect_true(delivered > run_cycles / 2, "too few words delivered");
@@ -884,6 +1035,33 @@ module tb;
         expect_true(scr_bad_events == 1, $sformatf("%0d bad scrambler events", scr_bad_events));
         expect_true(!lrx_scr_bad, "bad scrambler state not cleared");
         expect_true(mf_losses == 0 && sessions == 1, "lock lost");
+      end
+      "scramblerfar": begin
+        expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
+        expect_true(far_applied == far_damage.size(), $sformatf(
+                    "%0d of %0d damaged state words sent", far_applied, far_damage.size()));
+        expect_true(next_index > (far_last_mf + 1) * payload_per_mf,
+                    "words after the last damaged state word not checked");
+        expect_true(far_bad_expected.size() == 3 && scr_bad_events == 3, $sformatf(
+                    "%0d bad scrambler events, %0d predicted, 3 planned",
+                    scr_bad_events,
+                    far_bad_expected.size()
+                    ));
+        expect_true(!lrx_scr_bad, "bad scrambler state not cleared");
+        expect_true(far_near == 21 && far_loads == 22 && far_bad_loads == 1, $sformatf(
+                    "%0d near, %0d far and %0d bad-state words, planned 21, 22 and 1",
+                    far_near,
+                    far_loads,
+                    far_bad_loads
+                    ));
+        expect_true(
+            far_reloads == far_loads + far_bad_loads, $sformatf(
+            "%0d reloads after %0d loaded damaged words", far_reloads, far_loads + far_bad_loads));
+        expect_true(far_upper == 1, "damage in bits 57:56 alone not sent");
+        foreach (far_near4_hits[i]) begin
+          expect_true(far_near4_hits[i] > 0, $sformatf("state bit %0d never four off", i));
+          expect_true(far_load5_hits[i] > 0, $sformatf("state bit %0d never five off", i));
+        end
       end
       "sync": begin
         expect_true(mf_losses == 1, $sformatf("%0d metaframe lock losses, expected 1", mf_losses));
@@ -940,6 +1118,10 @@ module tb;
   always @(posedge clk)
     if (rst_n && knob_scr && ev_scr_bad && last_mf + 1 != expect_scr_bad_mf && last_mf != expect_scr_bad_mf)
       fail($sformatf("bad scrambler state raised near metaframe %0d", last_mf));
+
+  always @(posedge clk)
+    if (rst_n && knob_far && ev_scr_bad && !far_bad_expected.exists(last_mf + 1))
+      fail($sformatf("bad scrambler state raised in metaframe %0d", last_mf + 1));
 
   always @(posedge clk)
     if (rst_n && knob_flood && ev_mf_loss && last_mf != expect_flood_loss_mf)
