@@ -1018,11 +1018,13 @@ At the shipped 8-bit width the positions match.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults. ``scripts/mutants.py draw``
-shuffles the candidate lines of a unit with shuf and takes its share once the
-unit's own tests pass, and half of the rows change control logic. Each row
-gives the file, line, old text, new text and the bench and test that must
-fail with the fault. Rows are only appended.
+``dv/mutants.tsv`` holds 31 one-line faults. Rows M01 to M30 were drawn by
+``scripts/mutants.py draw``, which shuffles the candidate lines of a unit
+with shuf and takes its share once the unit's own tests pass, and half of
+them change control logic. Row M31 was written by hand. It negates the bit
+range test of the group sums in the lane receiver's scrambler-state
+distance. Each row gives the file, line, old text, new text and the bench
+and test that must fail with the fault. Rows are only appended.
 
 ``make mutants`` first runs every named test on the unchanged design, and a
 row whose test does not pass there fails. Each fault is then written into a
