@@ -162,8 +162,8 @@ word that differs in one to four bits is taken as a damaged copy of the
 running state, so it counts as a mismatch and is not loaded. Three
 consecutive metaframes whose scrambler-state word mismatches set the lane's
 bad scrambler state. A word equal to the running state clears the mismatch
-count and the bad state. A single corrupted state word therefore never sets
-bad state.
+count and the bad state. Bad state set by a word applies from the next
+state word. A single corrupted state word therefore never sets bad state.
 
 Disparity
 ---------

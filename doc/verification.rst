@@ -96,14 +96,15 @@ lane_tx        framing, scrambler against the worked keystream, disparity
                8192
 lane_rx        block lock from every bit offset, unlock at 16 invalid headers in
                64 and not at 15, metaframe lock and loss, bad scrambler state
-               after three mismatches and not after one corrupted state word,
-               a state word four bits off the running state kept out and one
-               five bits or more off loaded, with every state bit damaged in
-               both cases, skips added and dropped, a bit error that turns an
-               idle word into the skip type code, and FRAMING events for
-               framing bits 00 and 11 on every kind of block of a locked lane,
-               none for a skip block damaged in its framing bits alone or
-               before lock
+               after three mismatches and not after one corrupted state word, a
+               state word four bits off the running state not loaded and one
+               five bits or more off loaded, each with every state bit, loaded
+               words counted as mismatches, a word one to four bits off loaded
+               in bad state, the bad state compared with the model in every
+               metaframe, skips added and dropped, a bit error that turns an
+               idle word into the skip type code, and FRAMING events for framing
+               bits 00 and 11 on every kind of block of a locked lane, none for
+               a skip block damaged in its framing bits alone or before lock
 deskew         random skew 0 to 32 per lane, exactly 32, both maps, alignment
                loss
 lane_map_tx    both maps, beat enable pattern, lanes outside the map

@@ -252,13 +252,15 @@ module tb;
   int expect_scr_bad_mf = -1;
   int expect_sync_loss_mf = -1;
 
-  // scrambler-state distance plan, and the receiver's running state as the
-  // specification gives it
+  // scrambler-state distance plan and model
   localparam int FarArmMf = 20;
   localparam int FarFirstMf = 30;
   localparam int FarSpacing = 4;
   logic [57:0] far_damage[int];
+  int far_near_running[int];
   bit far_bad_expected[int];
+  bit far_bad_after[int];
+  int far_bad_checked = 0;
   int far_order[$];
   int far_last_mf = 0;
   logic [57:0] far_true;
@@ -297,8 +299,7 @@ module tb;
     return mask;
   endfunction
 
-  // Damage the state word as planned, then apply the receiver's rule to it.
-  // The bad state that decides a load is the one before this word.
+  // damage and load rule
   task automatic far_state_word(inout logic [66:0] b);
     logic [57:0] plain;
     logic [57:0] damage;
@@ -317,6 +318,8 @@ module tb;
       fail("not metaframe-locked before the first damaged state word");
 
     damage = far_damage.exists(ch_mf) ? far_damage[ch_mf] : '0;
+    if (far_near_running.exists(ch_mf))
+      damage = far_true ^ far_running ^ far_mask(far_near_running[ch_mf]);
     b[57:0] ^= damage;
     word = far_true ^ damage;
     distance = $countones(word ^ far_running);
@@ -343,6 +346,7 @@ module tb;
         far_bad_expected[ch_mf] = 1;
       end
     end
+    far_bad_after[ch_mf] = far_bad;
 
     // coverage of the threshold, by bit
     for (int i = 0; i < 58; i++) begin
@@ -737,6 +741,16 @@ module tb;
               fail($sformatf(
                    "word %0d: ctrl %0b bad %0b, framing %b", next_index, lrx_ctrl, lrx_bad, frm));
             delivered++;
+            if (knob_far && next_index % payload_per_mf == 0 && far_bad_after.exists(mf)) begin
+              if (lrx_scr_bad != far_bad_after[mf])
+                fail($sformatf(
+                     "metaframe %0d: bad scrambler state %0b, expected %0b",
+                     mf,
+                     lrx_scr_bad,
+                     far_bad_after[mf]
+                     ));
+              far_bad_checked++;
+            end
           end
           last_mf = mf;
           next_index++;
@@ -866,7 +880,8 @@ module tb;
           mf += FarSpacing;
         end
 
-        // mismatch count: near then far, far then near, then near words into bad state
+        // mismatch count: near then far, far then near, then near words into bad
+        // state, where a word near the running state is loaded too
         far_damage[mf]   = far_mask(4);
         far_damage[mf+1] = far_mask(5);
         mf += 6;
@@ -875,7 +890,8 @@ module tb;
         far_damage[mf+2] = far_mask(4);
         mf += 6;
         for (int i = 0; i < 4; i++) far_damage[mf+i] = far_mask(4);
-        far_last_mf = mf + 5;
+        far_near_running[mf+4] = $urandom_range(1, 4);
+        far_last_mf = mf + 6;
       end
       "sync": begin
         knob_sync = 1;
@@ -1038,8 +1054,13 @@ module tb;
       end
       "scramblerfar": begin
         expect_true(blk_losses == 0 && mf_losses == 0 && sessions == 1, "lock lost");
-        expect_true(far_applied == far_damage.size(), $sformatf(
-                    "%0d of %0d damaged state words sent", far_applied, far_damage.size()));
+        expect_true(far_applied == far_damage.size() + far_near_running.size(), $sformatf(
+                    "%0d of %0d damaged state words sent",
+                    far_applied,
+                    far_damage.size() + far_near_running.size()
+                    ));
+        expect_true(far_bad_checked >= far_last_mf - FarArmMf, $sformatf(
+                    "bad scrambler state checked in %0d metaframes", far_bad_checked));
         expect_true(next_index > (far_last_mf + 1) * payload_per_mf,
                     "words after the last damaged state word not checked");
         expect_true(far_bad_expected.size() == 3 && scr_bad_events == 3, $sformatf(
@@ -1048,15 +1069,16 @@ module tb;
                     far_bad_expected.size()
                     ));
         expect_true(!lrx_scr_bad, "bad scrambler state not cleared");
-        expect_true(far_near == 21 && far_loads == 22 && far_bad_loads == 1, $sformatf(
-                    "%0d near, %0d far and %0d bad-state words, planned 21, 22 and 1",
+        expect_true(far_near == 21 && far_loads == 22 && far_bad_loads == 2, $sformatf(
+                    "%0d near, %0d far and %0d bad-state words, planned 21, 22 and 2",
                     far_near,
                     far_loads,
                     far_bad_loads
                     ));
         expect_true(
-            far_reloads == far_loads + far_bad_loads, $sformatf(
-            "%0d reloads after %0d loaded damaged words", far_reloads, far_loads + far_bad_loads));
+            far_reloads == far_loads + 1, $sformatf(
+            "%0d reloads after %0d far words and one run of bad-state loads", far_reloads, far_loads
+            ));
         expect_true(far_upper == 1, "damage in bits 57:56 alone not sent");
         foreach (far_near4_hits[i]) begin
           expect_true(far_near4_hits[i] > 0, $sformatf("state bit %0d never four off", i));
