@@ -96,11 +96,15 @@ lane_tx        framing, scrambler against the worked keystream, disparity
                8192
 lane_rx        block lock from every bit offset, unlock at 16 invalid headers in
                64 and not at 15, metaframe lock and loss, bad scrambler state
-               after three mismatches and not after one corrupted state word,
-               skips added and dropped, a bit error that turns an idle word
-               into the skip type code, and FRAMING events for framing bits
-               00 and 11 on every kind of block of a locked lane, none for a
-               skip block damaged in its framing bits alone or before lock
+               after three mismatches and not after one corrupted state word, a
+               state word four bits off the running state not loaded and one
+               five bits or more off loaded, each with every state bit, loaded
+               words counted as mismatches, a word one to four bits off loaded
+               in bad state, the bad state compared with the model in every
+               metaframe, skips added and dropped, a bit error that turns an
+               idle word into the skip type code, and FRAMING events for framing
+               bits 00 and 11 on every kind of block of a locked lane, none for
+               a skip block damaged in its framing bits alone or before lock
 deskew         random skew 0 to 32 per lane, exactly 32, both maps, alignment
                loss
 lane_map_tx    both maps, beat enable pattern, lanes outside the map
@@ -1015,11 +1019,13 @@ At the shipped 8-bit width the positions match.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 one-line faults. ``scripts/mutants.py draw``
-shuffles the candidate lines of a unit with shuf and takes its share once the
-unit's own tests pass, and half of the rows change control logic. Each row
-gives the file, line, old text, new text and the bench and test that must
-fail with the fault. Rows are only appended.
+``dv/mutants.tsv`` holds 31 one-line faults. Rows M01 to M30 were drawn by
+``scripts/mutants.py draw``, which shuffles the candidate lines of a unit
+with shuf and takes its share once the unit's own tests pass, and half of
+them change control logic. Row M31 was written by hand. It negates the bit
+range test of the group sums in the lane receiver's scrambler-state
+distance. Each row gives the file, line, old text, new text and the bench
+and test that must fail with the fault. Rows are only appended.
 
 ``make mutants`` first runs every named test on the unchanged design, and a
 row whose test does not pass there fails. Each fault is then written into a
