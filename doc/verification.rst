@@ -535,6 +535,10 @@ top_place_at_end         a burst word that ends its beat, with   as top_place_co
 top_scrambler_bad        two damaged scrambler-state words then  no flag after two, SCRAM_BAD 1,
                          a good one, then three in a row         DEGRADE 1 and a healthy lane
                                                                  after three
+top_scrambler_far        one scrambler-state word 4, 5, then 6   CRC24 and a replay at 5 bits or
+                         to 58 bits off the running state, a     more and none at 4, CRC32 1 each,
+                         lane at random each time, at least      no SCRAM_BAD, degrade, retrain or
+                         four metaframes apart                   loss
 top_crc32_errors         diagnostic CRC32 errors on one lane     CRC32 equal to the words injected,
                          per metaframe, then on every lane of a  health and map unchanged, no
                          row                                     replay

@@ -642,7 +642,7 @@ task automatic test_scrambler_bad();
   expect_exact(1, AZD_CNT_SCRAM_BAD, 0, "two scrambler-state mismatches");
   expect_exact(1, AZD_CNT_CRC32, 2, "two scrambler-state mismatches");
   expect_exact(1, AZD_CNT_DEGRADE, 0, "two scrambler-state mismatches");
-  expect_exact(1, AZD_CNT_REPLAY, 0, "two scrambler-state mismatches");
+  expect_exact(0, AZD_CNT_REPLAY, 0, "two scrambler-state mismatches");
   expect_exact(1, AZD_CNT_CRC24, 0, "two scrambler-state mismatches");
   expect_status(1, AZD_REG_LINK_STATUS, 1 << RxMap8Bit, 0, "two scrambler-state mismatches");
   expect_status(1, AZD_REG_LANE_STATUS, 32'hFFFF, 32'hFFFF, "two scrambler-state mismatches");
@@ -664,6 +664,42 @@ task automatic test_scrambler_bad();
                 "lane healthy again after a good scrambler-state word");
   expect_status(0, AZD_REG_LINK_STATUS, 1 << TxMap8Bit, 1 << TxMap8Bit,
                 "far transmitter on the 8-lane map");
+  fault_finish(300000);
+endtask
+
+// state words four bits off the running state are not loaded, five or more are
+task automatic test_scrambler_far();
+  int lane;
+  int bits;
+  string what;
+  fault_bring_up(1);
+
+  for (int round = 0; round < 3; round++) begin
+    lane = $urandom_range(Lanes - 1);
+    bits = round == 0 ? 4 : round == 1 ? 5 : 6 + $urandom_range(52);
+    what = $sformatf("scrambler-state word %0d bits off on lane %0d", bits, lane);
+    clear_both();
+    phy_ab.add_edit(lane, phy_ab.EditScrambler, 1, bits, 0);
+    wait_edits(0, 3);
+    repeat (4 * metaframe_cycles()) @(posedge clk);
+    $display("fault: %s", what);
+
+    // a loaded wrong state garbles the rest of that metaframe on the lane
+    if (bits <= 4) begin
+      expect_exact(1, AZD_CNT_CRC24, 0, what);
+      expect_exact(0, AZD_CNT_REPLAY, 0, what);
+    end else begin
+      expect_some(1, AZD_CNT_CRC24, what);
+      expect_some(0, AZD_CNT_REPLAY, what);
+    end
+    expect_exact(0, AZD_CNT_CRC24, 0, what);
+    expect_exact(0, AZD_CNT_CRC32, 0, what);
+    expect_exact(1, AZD_CNT_CRC32, 1, what);
+    expect_exact(1, AZD_CNT_RETRAIN, 0, what);
+    expect_clean_lanes(what);
+    expect_status(1, AZD_REG_LINK_STATUS, 1 << RxMap8Bit, 0, what);
+    expect_status(1, AZD_REG_LANE_STATUS, 32'hFFFF, 32'hFFFF, what);
+  end
   fault_finish(300000);
 endtask
 
@@ -1336,6 +1372,7 @@ endtask
 function automatic bit fault_selected();
   return selected("selftest_phy_edits") || selected("top_block_slip") || selected("top_skip_retimer") ||
       selected("top_framing_errors") || selected("top_scrambler_bad") ||
+      selected("top_scrambler_far") ||
       selected("top_crc32_errors") || selected("top_phy_lock_drop") ||
       selected("top_lane_stuck_replay") || selected("top_second_lane_fail") ||
       selected("top_widen_after_repair") || selected("top_eight_failures") ||
@@ -1348,6 +1385,7 @@ initial if (selected("top_block_slip")) test_block_slip();
 initial if (selected("top_skip_retimer")) test_skip_retimer();
 initial if (selected("top_framing_errors")) test_framing_errors();
 initial if (selected("top_scrambler_bad")) test_scrambler_bad();
+initial if (selected("top_scrambler_far")) test_scrambler_far();
 initial if (selected("top_crc32_errors")) test_crc32_errors();
 initial if (selected("top_phy_lock_drop")) test_phy_lock_drop();
 initial if (selected("top_lane_stuck_replay")) test_lane_stuck_replay();
