@@ -95,7 +95,7 @@ The test command is `make ci`. It runs:
   gives its reason.
 
 `make ci` starts `make test` first and runs the other stages beside it, and
-prints the test log last. In a fresh clone on an 8-core machine it took 30
+prints the test log last. In a fresh clone on an 8-core machine it took 26
 minutes.
 
 Outside CI, `make model` runs the Murphi models (needs the `rumur` package),
