@@ -745,8 +745,9 @@ their event occurs, and for a per-lane event a cycle counts once however
 many lanes report it. Counters 19 to 21 count packets: each adds the number
 of ports that report the event in a cycle, up to two. A write of any value
 clears a counter. If events occur in the cycle of the clearing write, the
-counter reads their number afterwards, so no event is lost. Every counter
-resets to 0.
+counter reads their number afterwards, so no event is lost. RX_PKTS and
+ERR_PKTS take a packet end in the cycle after it leaves the port, so a
+clearing write in that next cycle keeps it. Every counter resets to 0.
 
 SEQ_GAP counts a numbered beat whose sequence number does not match while
 the receiver forwards beats, or while it discards beats ahead of its resume
@@ -837,7 +838,9 @@ doorbell and bursts         The doorbell goes first at the next burst boundary.
 live configuration write    Applies as listed under configuration fields. A
                             burst already sized is not changed.
 counter event and clear     The counter reads the number of that cycle's
-                            events, 1 for counters 0 to 18.
+                            events, 1 for counters 0 to 18. RX_PKTS and
+                            ERR_PKTS also keep the packet ends of the cycle
+                            before (Counters).
 interrupt event and clear   The status bit stays set.
 AXI same ID                 Responses return in request order, per AXI4.
 AXI request and link fail   A request ended with SLVERR by a link failure is
