@@ -434,6 +434,13 @@ named in its test list line, and any other failure of its run fails
   model acts only on its retimer path, which the test does not enable, so no
   link word is damaged. Enabling that path before link-up stops the link
   from coming up in these tests, which has not been analysed.
+- `top_counter_clear` expects RX_PKTS, cleared under random traffic, to
+  count the packet ends from the clearing write's cycle on. RX_PKTS also
+  keeps a packet end of the cycle before the write (doc/interface.rst,
+  Counters), which the test does not allow for. Seeds 3 and 5 have one
+  packet end in that cycle and fail with RX_PKTS one over; seeds 1, 2, 4 and
+  6 to 8 have none and pass. `make test` runs seed 1. No test clears a
+  packet counter with a packet end held to the cycle before the write.
 - The tunnel requester generation has seven values, so a request or a
   response that stayed in a replay buffer across seven failures, with no
   exchange completed between any two of them, would be taken as current.
